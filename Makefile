@@ -1,0 +1,62 @@
+# Blansko-D2D build and test targets
+
+SHELL := /bin/bash
+BUILD ?= build
+VERILATOR ?= verilator
+JOBS ?= $(shell nproc)
+export TMPDIR ?= /tmp
+
+RTL_F := rtl/bl_d2d.f
+VLT := rtl/lint.vlt
+
+# shipped builds: full, each option removed alone, all three removed
+BUILDS := full no_tunnel no_time no_lp minimal
+GEN_full :=
+GEN_no_tunnel := -GTUNNEL_EN=0
+GEN_no_time := -GTIME_EN=0
+GEN_no_lp := -GLP_EN=0
+GEN_minimal := -GTUNNEL_EN=0 -GTIME_EN=0 -GLP_EN=0
+
+VFLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial unique \
+  -O2 -CFLAGS "-O1" --error-limit 20
+
+UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
+
+.PHONY: all lint elab test unit top model formal synth mutants clean
+
+all: lint test elab
+
+lint:
+	@set -e; for b in $(BUILDS); do \
+	  echo "lint verilator $$b"; \
+	  $(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module bl_d2d $(GEN_$$b); \
+	  echo "lint slang $$b"; \
+	  slang -q --top bl_d2d -F $(RTL_F) $$(echo "$(GEN_$$b)" | sed 's/-G/-G /g'); \
+	done
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	scripts/elab.sh $(BUILD)/elab
+
+# unit testbenches: dv/unit/<name>/tb_<name>.sv with dv/unit/<name>/files.f
+unit: $(addprefix unit-,$(UNIT_TESTS))
+
+unit-%:
+	@mkdir -p $(BUILD)/unit/$*
+	$(VERILATOR) --binary $(VFLAGS) -Wno-lint -Wno-style -j $(JOBS) \
+	  -F $(RTL_F) -F dv/unit/$*/files.f --top-module tb_$* \
+	  --Mdir $(BUILD)/unit/$*/obj -o tb_$* > $(BUILD)/unit/$*/build.log 2>&1 \
+	  || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
+	scripts/run_unit.sh $(BUILD)/unit/$*/obj/tb_$* dv/unit/$*/seeds $(BUILD)/unit/$*
+
+test: unit top
+
+# top-level tests, formal proofs, models, synthesis and mutants
+include dv/tb/top.mk
+include formal/formal.mk
+include model/model.mk
+include syn/synth.mk
+include scripts/mutants.mk
+
+clean:
+	rm -rf $(BUILD)

@@ -1,0 +1,709 @@
+Interface specification
+=======================
+
+Blansko-D2D carries 16 AXI-Stream channels in each direction between two dies,
+packed into 64-byte flits over a 256-bit PHY. Each die holds one instance,
+``bl_d2d``, between its AXI-Stream fabric and its PHY. The two instances talk
+only through the flits described here. This page gives everything that can be
+seen at the ports and in the registers.
+
+Parameters
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - parameter
+     - default
+     - meaning
+   * - ``NUM_CHANNELS``
+     - 16
+     - stream channels in each direction. Proofs use 2.
+   * - ``SEQ_WIDTH``
+     - 6
+     - sequence number width used by the logic. The window is
+       ``2^(SEQ_WIDTH-1)`` flits. The wire field is always 6 bits.
+   * - ``RX_SLOTS``
+     - 128
+     - receive buffer slots.
+   * - ``TUNNEL_EN``
+     - 1
+     - register tunnel built.
+   * - ``TIME_EN``
+     - 1
+     - time transfer built.
+   * - ``LP_EN``
+     - 1
+     - low-power idle built.
+
+The shipped builds are the full build, each of the three options removed
+alone, and all three removed. The port list is the same in every build.
+
+Ports
+-----
+
+Everything is synchronous to the rising edge of ``i_clk`` (400 MHz).
+``i_rst_n`` is a synchronous active-low reset of the whole instance.
+
+.. list-table:: Clock, reset and status
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_clk``
+     - in
+     - 1
+     - clock
+   * - ``i_rst_n``
+     - in
+     - 1
+     - synchronous reset, active low
+   * - ``o_link_state``
+     - out
+     - 3
+     - link state (DOWN 0, TRAIN 1, INIT 2, ACTIVE 3, RETRAIN 4, LP 5)
+   * - ``o_err_count``
+     - out
+     - 16
+     - the CRC error counter (register ``CNT_CRC_ERROR``)
+   * - ``o_replay_count``
+     - out
+     - 16
+     - the replay counter (register ``CNT_REPLAY``)
+   * - ``o_irq``
+     - out
+     - 1
+     - level interrupt, high while ``IRQ_STATUS & IRQ_ENABLE`` is nonzero
+
+.. list-table:: Stream ports, one per channel ``c``
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``i_s_axis_tvalid[c]``, ``o_s_axis_tready[c]``
+     - in, out
+     - 1
+     - ingress handshake
+   * - ``i_s_axis_tdata[c]``
+     - in
+     - 64
+     - byte ``k`` in bits ``8k+7:8k``
+   * - ``i_s_axis_tkeep[c]``
+     - in
+     - 8
+     - bytes to carry. Any pattern is allowed, including all zero.
+   * - ``i_s_axis_tlast[c]``
+     - in
+     - 1
+     - last beat of a packet
+   * - ``i_s_axis_tuser[c]``
+     - in
+     - 4
+     - sampled on the first beat of a packet only
+   * - ``o_m_axis_*[c]``, ``i_m_axis_tready[c]``
+     - out, in
+     - as above
+     - egress port of channel ``c``
+
+.. list-table:: PHY
+   :header-rows: 1
+
+   * - port
+     - dir
+     - width
+     - meaning
+   * - ``o_phy_tx_valid``, ``o_phy_tx_data``
+     - out
+     - 1, 256
+     - transmit beat. There is no ready. Byte ``k`` is bits ``8k+7:8k``.
+   * - ``i_phy_rx_valid``, ``i_phy_rx_data``
+     - in
+     - 1, 256
+     - receive beat
+   * - ``o_phy_train_req``, ``i_phy_train_done``
+     - out, in
+     - 1
+     - training handshake. ``i_phy_train_done`` is high while the PHY is
+       trained.
+   * - ``o_phy_lp_req``, ``i_phy_lp_ack``
+     - out, in
+     - 1
+     - low-power handshake. No beats flow while ``i_phy_lp_ack`` is high.
+
+.. list-table:: Registers, tunnel and time
+   :header-rows: 1
+
+   * - port group
+     - protocol
+     - notes
+   * - ``i_apb_*``, ``o_apb_*``
+     - APB4 completer, 12-bit address, 32-bit data
+     - the register file below
+   * - ``i_s_axil_*``, ``o_s_axil_*``
+     - AXI4-Lite subordinate, 32-bit address and data
+     - accesses sent to the far die
+   * - ``o_m_axil_*``, ``i_m_axil_*``
+     - AXI4-Lite manager, 32-bit address and data
+     - the far die's accesses, issued locally
+   * - ``i_time``
+     - 64-bit counter
+     - local time. It must advance by exactly one every cycle.
+   * - ``i_frame_pulse``
+     - pulse
+     - local 10 ms frame pulse
+   * - ``o_remote_frame_pulse``
+     - pulse
+     - the far die's frame pulse, reproduced locally at the programmed offset
+   * - ``o_time_offset``
+     - 64 bits, two's complement
+     - far time minus local time, in cycles
+
+Reset
+-----
+
+While ``i_rst_n`` is low, and in the cycle it is sampled low, every ready and
+valid output is low: ``o_s_axis_tready``, ``o_m_axis_tvalid``,
+``o_apb_pready``, all AXI4-Lite ready and valid outputs, ``o_phy_tx_valid``,
+``o_phy_train_req`` and ``o_phy_lp_req``. The first cycle after reset may
+carry a transfer on any port, and it is accepted or refused by the normal
+rules. A reset of one instance alone discards everything that instance holds
+(buffered ingress data, unsent and unacknowledged flits, received segments,
+tunnel accesses) and restarts its link fresh. The other instance sees a fresh
+INIT and treats it as a peer reset (see Link states).
+
+Stream channels
+---------------
+
+Each egress port delivers exactly the bytes its ingress port accepted, with
+null bytes (TKEEP low) removed, in order, with the same packet boundaries and
+the TUSER of each packet's first beat. Every egress beat has TKEEP set from
+byte 0 upward with no gaps, and only the last beat of a packet may have fewer
+than 8 bytes. A packet whose beats are all null arrives as one beat with TKEEP
+zero and TLAST. Egress beat boundaries need not match ingress beat
+boundaries. A stalled egress port (TREADY low) stops only its own channel.
+
+An ingress port drops ``o_s_axis_tready`` only when its channel's share of
+the segment buffer (256 bytes) or its descriptor queue (two closed segments)
+is full. Each port accepts one beat per cycle when it has room.
+
+Ingress data is cut into segments of up to 56 data bytes. A segment closes at
+TLAST, when it reaches 56 bytes, or when the hold timer expires
+(``HOLD_CYCLES`` cycles after its first byte was accepted, default 32). A
+packet that ends with a null TLAST beat closes its open segment with eop, or,
+when no segment is open, produces a zero-length segment with eop.
+
+Flit format
+-----------
+
+A flit is two PHY beats on consecutive cycles, 64 bytes in all. When the
+adapter has nothing to send it drives ``o_phy_tx_valid`` low between flits.
+Beat 0 carries the 4-byte flit header in bytes 0 to 3 and payload bytes 0 to
+27 in bytes 4 to 31. Beat 1 carries payload bytes 28 to 55 in bytes 0 to 27
+and the CRC in bytes 28 to 31.
+
+.. list-table:: Flit header (beat 0, bits 31:0)
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 2:0
+     - kind
+     - DATA 1, ACK 2, TIME 3, INIT 4. Other codes are a protocol error.
+   * - 8:3
+     - seq
+     - sequence number of a DATA flit, zero in other kinds
+   * - 14:9
+     - ack
+     - last DATA sequence number received in order
+   * - 15
+     - nak
+     - the sender asks for a replay from ack + 1
+   * - 21:16
+     - credit class
+     - class whose count follows (0 to 33)
+   * - 29:22
+     - credit count
+     - that class's cumulative freed count, modulo 256
+   * - 31:30
+     - reserved
+     - zero
+
+The CRC is CRC-32 with the IEEE 802.3 polynomial (0x04C11DB7), reflected, with
+initial value 0xFFFFFFFF and a final XOR of 0xFFFFFFFF, computed over the 60
+bytes of beat 0 bytes 0 to 31 followed by beat 1 bytes 0 to 27. The result is
+placed least significant byte first in beat 1 bytes 28 to 31, as in the
+Ethernet frame check sequence. A flit with a wrong CRC is dropped whole.
+
+Every flit carries the sender's current ack, nak and one credit class, taken
+fresh at transmission, replays included. The receiver takes the ack, nak and
+credit fields from every flit with a good CRC, whatever its kind or sequence
+number. A credit count only replaces the stored count of its class.
+
+Flit kinds
+~~~~~~~~~~
+
+DATA flits carry segments and are the only sequenced and replayed kind.
+
+ACK flits carry the full credit vector: payload byte ``n`` is the cumulative
+freed count of class ``n`` for ``n`` from 0 to 33, and bytes 34 to 55 are
+zero. An ACK flit is sent when the header fields have news (a new ack, a NAK,
+a changed credit count) and no DATA flit is ready, and once every
+``ACK_REFRESH`` cycles (default 256) while the link is ACTIVE.
+
+INIT flits carry the link bring-up state:
+
+.. list-table:: INIT payload
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0
+     - bit 0 fresh, bit 1 seen, bit 2 tunnel built, bit 3 time built, bit 4
+       low power built
+   * - 1
+     - expected sequence number (next DATA seq the sender will accept)
+   * - 2 to 9
+     - reservation per channel, 4 bits each, channel 0 in byte 2 bits 3:0
+   * - 10
+     - pool size in slots
+   * - 11
+     - per-channel pool cap in slots
+   * - 12
+     - bits 3:0 tunnel request depth, bits 7:4 tunnel response depth
+   * - 13 to 46
+     - credit vector, class ``n`` in byte ``13 + n``
+   * - 47 to 55
+     - zero
+
+TIME flits carry time transfer fields, all little-endian:
+
+.. list-table:: TIME payload
+   :header-rows: 1
+
+   * - bytes
+     - field
+   * - 0 to 7
+     - local time of the frame pulse that triggered this flit
+   * - 8 to 15
+     - transmit stamp, the local time in the cycle beat 0 is on
+       ``o_phy_tx_data``
+   * - 16 to 23
+     - the sender's latest one-way measurement (capture minus stamp) of the
+       opposite direction, two's complement
+   * - 24
+     - bit 0: the measurement is valid
+   * - 25 to 55
+     - zero
+
+Segments
+--------
+
+The payloads of consecutive DATA flits form one byte stream of segments. A
+segment is a 3-byte header followed by 0 to 56 data bytes. Data may straddle
+from one DATA flit into the next. A header never does: it starts only at
+payload offsets 0 to 53, and when fewer than three bytes remain after a
+segment they are padding. A header with channel 31 marks the rest of its flit
+as padding. A DATA flit holds at most three pieces, where a piece is a whole
+segment or the part of one that lies in that flit. Tunnel segments (channels
+16 and 17) never straddle a flit boundary.
+
+.. list-table:: Segment header, three bytes, bits 7:0 first
+   :header-rows: 1
+
+   * - bits
+     - field
+     - meaning
+   * - 4:0
+     - channel
+     - 0 to 15 stream, 16 tunnel request, 17 tunnel response, 31 padding.
+       Others are a protocol error.
+   * - 10:5
+     - length
+     - data bytes, 0 to 56. Larger is a protocol error.
+   * - 11
+     - sop
+     - first segment of a packet
+   * - 12
+     - eop
+     - last segment of a packet
+   * - 16:13
+     - tuser
+     - the packet's TUSER, valid with sop
+   * - 17
+     - pool
+     - carried on shared-pool credit
+   * - 23:18
+     - reserved
+     - zero
+
+A protocol error (unknown flit kind, unknown channel, length over 56) makes
+the receiver treat the rest of that flit as padding, count the error and
+raise its interrupt cause. The flit is still acknowledged.
+
+Piece rule
+~~~~~~~~~~
+
+The transmitter keeps a piece debt. Every DATA flit sent, replays included,
+raises it by its piece count minus two, and every flit slot (two cycles)
+without a DATA flit lowers it by two, floored at zero. A new DATA flit that
+would raise the debt above one is closed early with padding, and a replayed
+flit that would do so waits for an empty slot. The receiver unpacks one piece
+per cycle, so this keeps it from falling behind.
+
+Credits
+-------
+
+A credit is one receive slot, and every segment costs one credit whatever its
+length. There are 34 classes:
+
+.. list-table::
+   :header-rows: 1
+
+   * - class
+     - use
+   * - 0 to 15
+     - reserved credit of channel 0 to 15
+   * - 16 to 31
+     - shared-pool credit of channel 0 to 15
+   * - 32
+     - tunnel requests
+   * - 33
+     - tunnel responses
+
+The receiver keeps a cumulative freed count per class, modulo 256, and
+advertises its limits in INIT: a reservation per channel (``RESERVE[c]``,
+default 4, 1 to 8), a pool of 128 minus the sum of reservations, a
+per-channel pool cap (``POOL_CAP``, default 32) and the tunnel FIFO depths
+(4 and 4). The sender spends a channel's reserved credit first and then pool
+credit while both the pool and the channel's cap allow, and marks the
+segment's pool bit. A segment uses the class it was sent on until its slot is
+freed. A channel with no credit waits, which stops only that channel.
+
+Limits are latched when a fresh INIT exchange completes and are advertised
+unchanged in every later INIT until the next fresh start. A change of
+``RESERVE`` or ``POOL_CAP`` therefore takes effect only after a link restart
+(``LINK_CTRL.RESTART``) or a reset.
+
+A segment that arrives with no free slot, or a segment without sop on a
+channel that is not inside a packet, is dropped, counted (``CNT_SEG_DROP``),
+raises its interrupt cause and has its credit returned at once.
+
+Reliability
+-----------
+
+DATA flits carry sequence numbers modulo 64, and at most 32 flits are
+unacknowledged. The receiver accepts a DATA flit with a good CRC only when its
+seq equals the expected number. A bad CRC, or a good DATA flit ahead of the
+expected number, sends one NAK (in the next flit of any kind) and no further
+NAK until a flit is accepted in order. A duplicate is dropped and the ack is
+sent again. On a NAK the transmitter replays from ack + 1, abandoning any
+replay in progress. The replay timer (``REPLAY_TIMEOUT`` cycles, default 512)
+restarts on ack progress and starts the same replay when it expires with
+flits outstanding. After ``REPLAY_LIMIT`` (default 4) replays without ack
+progress the link retrains.
+
+Link states
+-----------
+
+After reset the adapter raises ``o_phy_train_req`` and waits for
+``i_phy_train_done``. It then sends INIT flits every 64 cycles. A side is
+fresh from reset or from ``LINK_CTRL.RESTART`` until it reaches ACTIVE, and
+resuming after that.
+
+A side sets seen in its INITs once it has received an INIT that agrees with
+its own state. Two INITs agree when both are fresh or both are resuming, and
+also when one side is resuming and the other is fresh with seen set, because
+that side completed the handshake only on the resuming side's view. A side
+becomes ACTIVE when it receives an agreeing INIT with seen set. An ACTIVE side
+that receives an agreeing INIT with seen set answers with one more INIT, so a
+lost final INIT does no harm. Only a fresh INIT with seen clear, received by a
+resuming or ACTIVE side, means that the peer was reset.
+
+On a peer reset a side discards its replay buffer and received segments,
+restarts sequence numbers and credit counts at zero, ends outstanding tunnel
+accesses with SLVERR, counts the event, raises its interrupt cause and
+continues as fresh. Both segment streams restart at a segment header. The
+transmitter discards the rest of every packet it had started sending, and an
+egress port in the middle of a packet finishes it with a TKEEP-zero TLAST
+beat.
+
+A retrain (``i_phy_train_done`` falls, the replay limit is reached, or
+``LINK_CTRL.RETRAIN``) returns to TRAIN and then INIT as resuming, and loses
+nothing: each side resumes sending from the peer's expected sequence number.
+
+Low-power idle (``LP_EN`` built and ``LP_CTRL.ENABLE`` set) is entered after
+``LP_CTRL.DELAY`` cycles (default 256) in which the link was ACTIVE, every
+flit was acknowledged and nothing was waiting to be sent. The adapter then
+raises ``o_phy_lp_req``. It drops the request and returns to ACTIVE when any
+of those conditions stops holding, including received DATA, unsent ack or
+credit news, ingress data, a tunnel access, a due TIME flit or a fall of
+``i_phy_lp_ack``. Ingress keeps accepting throughout.
+
+Register tunnel
+---------------
+
+Accesses on the AXI4-Lite subordinate port are sent to the far die in arrival
+order, up to four outstanding, and issued there in order on its AXI4-Lite
+manager port. Responses return in order. Every access has a timer
+(``TUNNEL_TIMEOUT`` cycles, default 4096). An access that times out, or that
+is outstanding when the peer is lost, completes with SLVERR (reads return
+zero). A response that arrives after its access was ended is dropped and
+counted (``CNT_TUNNEL_STALE``). With no tunnel built, or when the peer
+advertises none, every access completes with SLVERR at once.
+
+Time transfer
+-------------
+
+After each ``i_frame_pulse`` the adapter sends a TIME flit. The receiver's
+one-way measurement is its capture time (local time when beat 0 arrived)
+minus the transmit stamp. ``o_time_offset`` is half the difference of the two
+one-way measurements plus ``ASYM_CORRECTION``. ``o_remote_frame_pulse`` is
+raised at local time (remote frame time + k x ``FRAME_PERIOD`` + offset +
+``PULSE_OFFSET``). A TIME flit with a bad CRC is dropped and counted
+(``CNT_TIME_DROPPED``). With no time transfer built both outputs are zero.
+
+Register map
+------------
+
+Registers are 32 bits at word addresses. An access to an undefined address
+completes with PSLVERR, and a write there changes nothing. ``o_apb_pready``
+may hold an access for wait states. Fields not listed read as zero.
+
+.. list-table::
+   :header-rows: 1
+
+   * - address
+     - name
+     - access
+     - reset
+     - fields
+   * - 0x000
+     - ID
+     - RO
+     - 0x424C4432
+     - identification
+   * - 0x004
+     - BUILD
+     - RO
+     - build
+     - 4:0 NUM_CHANNELS, 8 TUNNEL_EN, 9 TIME_EN, 10 LP_EN, 15:12 SEQ_WIDTH
+   * - 0x008
+     - LINK_CTRL
+     - WO
+     - 0
+     - 0 RETRAIN, 1 RESTART (write 1 to request; reads zero)
+   * - 0x00C
+     - LINK_STATUS
+     - RO
+     - 0
+     - 2:0 state, 4 peer TUNNEL, 5 peer TIME, 6 peer LP
+   * - 0x010
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - 0 CRC error, 1 sequence error, 2 protocol error, 3 segment drop,
+       4 replay, 5 retrain, 6 peer reset, 7 tunnel timeout, 8 admission
+       refused
+   * - 0x014
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x018
+     - RATE_SUM
+     - RO
+     - 0
+     - 16:0 sum of RATE registers
+   * - 0x020
+     - HOLD_CYCLES
+     - RW
+     - 32
+     - 7:0 hold timer in cycles, 1 to 255. A write of 0 is refused with
+       PSLVERR.
+   * - 0x024
+     - REPLAY_TIMEOUT
+     - RW
+     - 512
+     - 15:0 cycles
+   * - 0x028
+     - REPLAY_LIMIT
+     - RW
+     - 4
+     - 3:0 replays without progress before a retrain
+   * - 0x02C
+     - ACK_REFRESH
+     - RW
+     - 256
+     - 15:0 cycles between ACK flits with the full credit vector
+   * - 0x030
+     - POOL_CAP
+     - RW
+     - 32
+     - 7:0 per-channel pool cap advertised to the peer
+   * - 0x034
+     - LP_CTRL
+     - RW
+     - 0x01000000
+     - 0 ENABLE, 31:16 DELAY in cycles (default 256)
+   * - 0x038
+     - TUNNEL_TIMEOUT
+     - RW
+     - 4096
+     - 15:0 cycles
+   * - 0x040
+     - FRAME_PERIOD
+     - RW
+     - 4000000
+     - 31:0 cycles
+   * - 0x044
+     - PULSE_OFFSET
+     - RW
+     - 0
+     - 31:0 cycles, two's complement
+   * - 0x048
+     - ASYM_CORRECTION
+     - RW
+     - 0
+     - 31:0 cycles, two's complement
+   * - 0x080 + 4c
+     - RATE[c]
+     - RW
+     - 0
+     - 12:0 bytes per 256 cycles. A write that would take RATE_SUM past
+       5734 is refused with PSLVERR, leaves the register unchanged and sets
+       IRQ_STATUS bit 8.
+   * - 0x0C0 + 4c
+     - RESERVE[c]
+     - RW
+     - 4
+     - 3:0 receive slots reserved for channel ``c``, 1 to 8. Other values are
+       refused with PSLVERR.
+   * - 0x100
+     - CNT_CRC_ERROR
+     - RO, write clears
+     - 0
+     - 15:0 saturating count
+   * - 0x104
+     - CNT_SEQ_ERROR
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x108
+     - CNT_DUP_FLIT
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x10C
+     - CNT_PROTO_ERROR
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x110
+     - CNT_SEG_DROP
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x114
+     - CNT_REPLAY
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x118
+     - CNT_RETRAIN
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x11C
+     - CNT_PEER_RESET
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x120
+     - CNT_TUNNEL_TIMEOUT
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x124
+     - CNT_TUNNEL_STALE
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x128
+     - CNT_TIME_DROPPED
+     - RO, write clears
+     - 0
+     - 15:0
+   * - 0x140
+     - TIME_OFFSET_LO
+     - RO
+     - 0
+     - bits 31:0 of ``o_time_offset``
+   * - 0x144
+     - TIME_OFFSET_HI
+     - RO
+     - 0
+     - bits 63:32 of ``o_time_offset``
+   * - 0x148
+     - LINK_DELAY
+     - RO
+     - 0
+     - one-way link delay in cycles
+
+Programmed rates are used by the scheduler's deficit round-robin: each
+channel's share of the link follows its rate, and channels with rate zero are
+served only when no rated channel is waiting. Tunnel segments go first,
+at most one per DATA flit.
+
+When requests meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - case
+     - outcome
+   * - APB write to a register in the cycle a hardware event updates it
+       (counter increment, IRQ_STATUS set)
+     - a counter write clears it and the event of that cycle is lost. An
+       IRQ_STATUS bit being set and cleared in one cycle stays set.
+   * - two RATE writes
+     - APB is one access at a time, so they are checked in order against the
+       sum that includes the first
+   * - ingress beats on many ports in one cycle
+     - all are accepted if their channels have room. The order between
+       channels is free.
+   * - segments of different channels
+     - their order on the wire and at egress is free. Within a channel order
+       is kept.
+   * - tunnel access and a link retrain
+     - the access completes normally if the link returns within the timeout
+   * - AW and W of one write on the subordinate port
+     - accepted independently, in any order. The write is sent once both
+       have arrived.
+   * - AR and AW in the same cycle
+     - the write is queued first
+
+Performance
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - figure
+     - requirement
+   * - payload efficiency at saturation, random packet lengths 16 to 1,024
+       bytes, random TKEEP on the last beat
+     - at least 90% of the DATA flit payload area
+   * - latency from ingress acceptance to egress presentation of a beat's last
+       byte at 70% load, 16 sample-paced channels, PHY latency excluded
+     - at most 80 cycles
+   * - recovered frame pulse
+     - within one cycle of the programmed offset
+
+The measured figures are in the README with the make target that measured
+them.

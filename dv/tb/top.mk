@@ -1,0 +1,2 @@
+top:
+	@echo "no top-level tests yet"; false

@@ -1,0 +1,2 @@
+formal:
+	@echo "no proofs yet"; false

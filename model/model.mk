@@ -1,0 +1,2 @@
+model:
+	@echo "no models yet"; false

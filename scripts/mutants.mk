@@ -1,0 +1,2 @@
+mutants:
+	@echo "no mutant table yet"; false

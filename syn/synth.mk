@@ -1,0 +1,2 @@
+synth:
+	@echo "no synthesis set-up yet"; false
