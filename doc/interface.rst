@@ -180,10 +180,11 @@ Stream channels
 
 Each egress port delivers exactly the bytes its ingress port accepted, with
 null bytes (TKEEP low) removed, in order, with the same packet boundaries and
-the TUSER of each packet's first beat. Every egress beat has TKEEP set from
-byte 0 upward with no gaps, and only the last beat of a packet may have fewer
-than 8 bytes. A packet whose beats are all null arrives as one beat with TKEEP
-zero and TLAST. Egress beat boundaries need not match ingress beat
+the TUSER of each packet's first beat, which is repeated on every beat of
+the packet. Every egress beat has TKEEP set from byte 0 upward with no gaps. A
+beat carries fewer than 8 bytes only where a segment ends, so short beats can
+also appear inside a packet after a hold-timer close. A packet whose beats are
+all null arrives as one beat with TKEEP zero and TLAST. Egress beat boundaries need not match ingress beat
 boundaries. A stalled egress port (TREADY low) stops only its own channel.
 
 An ingress port drops ``o_s_axis_tready`` only when its channel's share of
