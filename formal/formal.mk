@@ -1,2 +1,13 @@
-formal:
-	@echo "no proofs yet"; false
+# one formal/<name>.sby per proof, run from formal/ because sby resolves
+# the [files] paths against its working directory
+FORMAL_PROOFS := rd_alloc
+FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
+FORMAL_OUT = $(abspath $(BUILD))/formal
+
+.PHONY: $(FORMAL_TARGETS)
+
+formal: $(FORMAL_TARGETS)
+
+$(FORMAL_TARGETS): formal-%:
+	@mkdir -p $(FORMAL_OUT)
+	cd formal && sby -f -d $(FORMAL_OUT)/$* $*.sby

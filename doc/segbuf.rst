@@ -1,0 +1,178 @@
+Segment buffer
+==============
+
+``bl_segbuf`` holds the transmit data of every stream channel between
+``bl_ingress`` and ``bl_flit_tx``. It contains four RAM banks, a descriptor
+queue per channel, the write allocator that shares the banks among the ingress
+ports, and the read window with its allocator. The interfaces are specified in
+the microarchitecture page. This page describes what happens inside.
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bl_segbuf``
+     - the four banks, one descriptor queue per channel, the read-write
+       hazard assertions
+   * - ``bl_segbuf_wr_alloc``
+     - ingress port to bank and lane allocation
+   * - ``bl_segbuf_rd_alloc``
+     - read window of four entries, bank allocation, region heads, read tags
+   * - ``bl_segbuf_desc_queue``
+     - two-entry descriptor queue and start-word tracking of one channel
+
+Banks and layout
+----------------
+
+The buffer is 4 KiB in four banks of 128 words of 64 bits. Each bank is a
+``bl_ram_1r1w`` with a bit write mask, which the unit expands from the byte
+mask that ``bl_ingress`` supplies. Each channel owns a circular region of 32
+words. Word ``k`` of channel ``c`` is placed in bank ``(k + c) mod 4`` at row
+``c * 8 + k / 4``.
+
+Every segment starts on a word boundary and a segment of ``L`` bytes uses
+``ceil(L / 8)`` words. Two words of one row lie in different banks, so a bank
+sees a read and a write of one row only when both touch the same word. A read
+only touches words from ``region_head`` up to the end of the last closed
+segment, and ingress only writes words beyond that point, so the collision
+cannot occur. The assertions ``a_read_in_use`` and ``a_write_free`` check both
+halves of this argument on every bank and every cycle.
+
+Descriptor queues
+-----------------
+
+Each channel has a queue of two ``seg_desc_t`` entries. The head entry always
+sits in the same register, so ``desc_head`` and ``desc_word`` come straight
+from flops. A pop moves the second entry forward, and a push and a pop in the
+same cycle are accepted even when the queue is full. Each entry is loaded
+through its own ``bl_clock_gate``.
+
+The queue also tracks where each segment starts. After reset the first segment
+of a channel starts at word 0, and each pushed descriptor advances the channel
+tail by ``ceil(L / 8)`` words (a zero-length segment does not move it).
+``desc_free`` is ``2`` minus the entry count, taken from registers.
+
+Write allocator
+---------------
+
+Each requesting port asks for a set of one to three banks. The allocator runs
+one rotating-priority arbiter per bank over all ports, and a port is granted
+when it wins every bank of its set. The priority pointer advances by one port
+every cycle. The path from the ``bl_ingress`` request registers is an AND
+with the bank set, one 16-port priority chain and a four-input AND, and the
+result goes back to registers in ``bl_ingress``.
+
+Granted ports hold disjoint bank sets, so no bank is granted twice, and at
+most four ports are granted. The lane of a port is the lowest bank of its set,
+which two granted ports can never share. The lane depends only on the bank
+set, not on the grant.
+
+A port that keeps its request asserted is granted within ``NUM_CHANNELS``
+cycles (16 in the full build). In the cycle in which the pointer reaches that
+port it wins every bank it asks for. The arbiter makes a single pass, so a
+port that loses one bank still holds its other banks against lower-priority
+ports in that cycle.
+
+Read window and allocator
+-------------------------
+
+``bl_flit_tx`` pushes at most one entry per cycle into a window of four
+entries. ``rd_push_ready`` is registered and is low during reset. An entry
+records its channel, next word, word index, last byte, discard flag and tag,
+and a mask of the older entries of the same channel that are still in the
+window. An entry is ready when that mask is empty, so the entries of one
+channel are served in push order.
+
+A ready read entry waits for the bank of its next word. Each bank has an
+arbiter over the four entries whose priority pointer advances by one entry
+every cycle, so a waiting entry is granted within four cycles. The granted
+entry moves to its next word, and the entry leaves the window with its last
+word. A ready discard entry frees all its words at once in that cycle and
+reads nothing.
+
+``region_head`` of a channel advances by one word for each word that is read
+and by the full segment for a discard. Only one entry of a channel can be
+ready, so a head moves by at most one step per cycle. ``rd_idle`` is high when
+the window is empty and no read word is still on its way out.
+
+Read latency
+------------
+
+A grant in cycle ``t`` reads the bank in cycle ``t``, and the word appears on
+``rd_valid``, ``rd_data``, ``rd_tag``, ``rd_word`` and ``rd_bytes`` in cycle
+``t + 1``. An entry pushed in cycle ``p`` can be granted from cycle ``p + 1``,
+so its first word appears no earlier than ``p + 2`` and, when it is the oldest
+of its channel, no later than ``p + 5``. ``rd_data`` comes directly from the
+RAM output and is defined only while ``rd_valid`` is high.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - assertion
+   * - ``bl_segbuf_wr_alloc``
+     - a request names one to three banks, no bank twice, no lane twice, one
+       winner per bank, grant within ``NUM_CHANNELS`` cycles
+   * - ``bl_segbuf_rd_alloc``
+     - push only when ready, length 1 to 56, channel in range, no bank twice,
+       a grant only to a waiting entry of that bank, grant within four cycles,
+       at most one ready entry per channel, words freed at ``region_head``
+   * - ``bl_segbuf_desc_queue``
+     - no overflow, no underflow, length at most 56
+   * - ``bl_segbuf``
+     - region never overfilled, reads inside and writes outside the closed
+       words, no read and write of one row, at most one pop per cycle
+
+Verification
+------------
+
+The unit testbench ``tb_segbuf_alloc`` drives ``bl_segbuf`` at 16 channels as
+ingress, scheduler and transmitter at once, with random segment lengths
+(zero-length segments included), lane operations of 1 to 16 bytes at any byte
+offset, random masks, random pops, one discard in eight reads and random
+backpressure. Its first 40 segments per channel run in lockstep, with equal
+tail pointers on all 16 channels. A reset is applied in the middle of traffic
+and the run continues. Its checks are written from the rules on this page, not
+from the RTL:
+
+* no bank or lane granted twice, and every write request granted within 16
+  cycles
+* every descriptor with its length, flags and start word, in order
+* every read word returned once, in order per channel, from the right bank,
+  with the right index, byte count and data
+* every next word of a channel returned within four cycles plus the read
+  latency of becoming due
+* region heads that move only by the words read or discarded, and equal to
+  the tails once traffic drains
+
+The proof ``formal/rd_alloc.sby`` checks ``bl_segbuf_rd_alloc`` at two
+channels with the transmitter's push rules as assumptions. It proves that no
+bank goes to two entries in a cycle, that only waiting entries are granted,
+that at most one entry per channel is ready, and that a waiting entry is never
+left ungranted for a fourth cycle (a wait counter per entry). The engine is
+``abc pdr`` in prove mode, so the result is unbounded. The same properties are
+written as concurrent assertions in the RTL.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make unit-segbuf_alloc``, seeds 1 to 5
+     - pass, longest write wait 15 cycles, longest read wait 4 cycles
+   * - ``make formal`` (``rd_alloc``)
+     - pass, unbounded, about 30 s
+   * - seven hand-made faults in the allocators and queues, RTL assertions off
+     - each caught by the testbench on seeds 1 and 2
+   * - two faults in the read arbiter (no rotation, two winners per bank)
+     - each caught by the proof
+   * - Yosys and ABC synthesis of the unit alone on the ASAP7 RVT cells
+     - about 4,500 cells, 951 of them flops, RAM macros excluded
+
+Under saturated random traffic, with four or more ports requesting and lane
+operations that need two banks on average, the write allocator grants about
+1.5 ports per cycle.

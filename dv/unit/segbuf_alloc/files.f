@@ -1,0 +1,1 @@
+tb_segbuf_alloc.sv
