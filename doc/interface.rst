@@ -170,7 +170,11 @@ valid output is low: ``o_s_axis_tready``, ``o_m_axis_tvalid``,
 ``o_apb_pready``, all AXI4-Lite ready and valid outputs, ``o_phy_tx_valid``,
 ``o_phy_train_req`` and ``o_phy_lp_req``. The first cycle after reset may
 carry a transfer on any port, and it is accepted or refused by the normal
-rules. A reset of one instance alone discards everything that instance holds
+rules. The PHY holds ``i_phy_train_done`` high on both sides only while both
+sides request training, so a reset of either instance retrains both and the
+beats in flight are lost. The link protocol relies on this: without it, a
+stale INIT or DATA flit sent before the reset could complete the handshake of
+the side that was not reset. A reset of one instance alone discards everything that instance holds
 (buffered ingress data, unsent and unacknowledged flits, received segments,
 tunnel accesses) and restarts its link fresh. The other instance sees a fresh
 INIT and treats it as a peer reset (see Link states).
@@ -265,7 +269,7 @@ INIT flits carry the link bring-up state:
      - field
    * - 0
      - bit 0 fresh, bit 1 seen, bit 2 tunnel built, bit 3 time built, bit 4
-       low power built
+       low power built, bit 5 active (the sender is ACTIVE)
    * - 1
      - expected sequence number (next DATA seq the sender will accept)
    * - 2 to 9
@@ -419,11 +423,14 @@ resuming after that.
 A side sets seen in its INITs once it has received an INIT that agrees with
 its own state. Two INITs agree when both are fresh or both are resuming, and
 also when one side is resuming and the other is fresh with seen set, because
-that side completed the handshake only on the resuming side's view. A side
-becomes ACTIVE when it receives an agreeing INIT with seen set. An ACTIVE side
-that receives an agreeing INIT with seen set answers with one more INIT, so a
-lost final INIT does no harm. Only a fresh INIT with seen clear, received by a
-resuming or ACTIVE side, means that the peer was reset.
+that side completed the handshake only on the resuming side's view. The seen
+flag is kept through a retrain. A side becomes ACTIVE when it receives an
+agreeing INIT with seen set, and then sends one INIT with seen and active set.
+An ACTIVE side that receives an agreeing INIT with seen set and active clear
+answers with one more INIT, so a lost final INIT does no harm. INITs with
+active set are never answered, so two ACTIVE sides do not keep answering each
+other. Only a fresh INIT with seen clear, received by a resuming or ACTIVE
+side, means that the peer was reset.
 
 On a peer reset a side discards its replay buffer and received segments,
 restarts sequence numbers and credit counts at zero, ends outstanding tunnel

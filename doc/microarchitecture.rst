@@ -79,7 +79,9 @@ Scheduler to transmitter
        does not depend combinationally on ``grant_ready``.
    * - ``grant_tunnel_ok``
      - the transmitter can take a tunnel segment (channel 16 or 17). It takes
-       at most one per DATA flit.
+       at most one per DATA flit. The scheduler picks a tunnel segment only
+       while this is high, but the segment can reach the output stage after it
+       has fallen, so the transmitter must then hold it for the next flit.
    * - ``grant_hdr``
      - the segment header exactly as it goes on the wire, pool bit included.
    * - ``grant_word``
