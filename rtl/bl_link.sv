@@ -1,52 +1,431 @@
 module bl_link #(
-  parameter bit TUNNEL_EN = bl_pkg::TUNNEL_EN,
-  parameter bit TIME_EN = bl_pkg::TIME_EN,
-  parameter bit LP_EN = bl_pkg::LP_EN
+    parameter bit TUNNEL_EN = bl_pkg::TUNNEL_EN,
+    parameter bit TIME_EN = bl_pkg::TIME_EN,
+    parameter bit LP_EN = bl_pkg::LP_EN
 ) (
-  input  logic                                                        i_clk,
-  input  logic                                                        i_rst_n,
+    input logic i_clk,
+    input logic i_rst_n,
 
-  output logic                                                        o_phy_train_req,
-  input  logic                                                        i_phy_train_done,
-  output logic                                                        o_phy_lp_req,
-  input  logic                                                        i_phy_lp_ack,
+    output logic o_phy_train_req,
+    input  logic i_phy_train_done,
+    output logic o_phy_lp_req,
+    input  logic i_phy_lp_ack,
 
-  input  logic                                                        i_retrain_req,
-  input  logic                                                        i_restart_req,
-  input  logic                                                        i_replay_limit,
+    input logic i_retrain_req,
+    input logic i_restart_req,
+    input logic i_replay_limit,
 
-  input  logic                                                        i_init_valid,
-  input  bl_pkg::init_msg_t                                           i_init_msg,
-  output logic                                                        o_init_req,
-  output logic                                                        o_init_fresh,
-  output logic                                                        o_init_seen,
-  input  logic                                                        i_init_sent,
+    input  logic              i_init_valid,
+    input  bl_pkg::init_msg_t i_init_msg,
+    output logic              o_init_req,
+    output logic              o_init_fresh,
+    output logic              o_init_seen,
+    input  logic              i_init_sent,
 
-  input  logic [bl_pkg::MAX_CHANNELS-1:0][bl_pkg::RESERVE_WIDTH-1:0]  i_cfg_reserve,
-  input  logic [7:0]                                                  i_cfg_pool_cap,
-  output bl_pkg::limits_t                                             o_local_limits,
-  output bl_pkg::limits_t                                             o_peer_limits,
+    input  logic            [bl_pkg::MAX_CHANNELS-1:0][bl_pkg::RESERVE_WIDTH-1:0] i_cfg_reserve,
+    input  logic            [                     7:0]                            i_cfg_pool_cap,
+    output bl_pkg::limits_t                                                       o_local_limits,
+    output bl_pkg::limits_t                                                       o_peer_limits,
 
-  output bl_pkg::link_state_e                                         o_state,
-  output logic                                                        o_active,
-  output logic                                                        o_tx_enable,
-  output logic                                                        o_rx_enable,
-  output logic                                                        o_flush,
-  output logic                                                        o_resume,
-  output logic [bl_pkg::WIRE_SEQ_WIDTH-1:0]                           o_resume_seq,
+    output bl_pkg::link_state_e                              o_state,
+    output logic                                             o_active,
+    output logic                                             o_tx_enable,
+    output logic                                             o_rx_enable,
+    output logic                                             o_flush,
+    output logic                                             o_resume,
+    output logic                [bl_pkg::WIRE_SEQ_WIDTH-1:0] o_resume_seq,
 
-  input  logic                                                        i_lp_enable,
-  input  logic [15:0]                                                 i_lp_entry_delay,
-  input  logic                                                        i_tx_idle,
-  input  logic                                                        i_sched_busy,
-  input  logic                                                        i_ingress_busy,
-  input  logic                                                        i_tunnel_busy,
-  input  logic                                                        i_time_req,
+    input logic        i_lp_enable,
+    input logic [15:0] i_lp_entry_delay,
+    input logic        i_tx_idle,
+    input logic        i_sched_busy,
+    input logic        i_ingress_busy,
+    input logic        i_tunnel_busy,
+    input logic        i_time_req,
 
-  output logic                                                        o_retrain,
-  output logic                                                        o_peer_reset
+    output logic o_retrain,
+    output logic o_peer_reset
 );
 
   import bl_pkg::*;
+
+  // one answer per window keeps two active sides from answering each other forever
+  localparam int unsigned ANSWER_HOLDOFF = 2 * INIT_PERIOD;
+  localparam int unsigned TIMER_WIDTH = $clog2(ANSWER_HOLDOFF);
+  localparam int unsigned RETRAIN_CYCLES = 16;
+  localparam int unsigned POOL_WIDTH = 8;
+  localparam logic [3:0] TUNNEL_DEPTH = TUNNEL_EN ? 4'(TUNNEL_FIFO_DEPTH) : 4'd0;
+
+  link_state_e state_r;
+  link_state_e state_nxt;
+  logic fresh_r;
+  logic fresh_nxt;
+  logic seen_r;
+  logic seen_nxt;
+  logic train_req_r;
+  logic train_done_r;
+  logic init_pending_r;
+  logic init_pending_nxt;
+  logic init_req_r;
+  logic init_req_nxt;
+  logic [TIMER_WIDTH-1:0] timer_r;
+  logic [TIMER_WIDTH-1:0] timer_nxt;
+  logic local_latched_r;
+  logic local_latched_nxt;
+  logic flush_r;
+  logic flush_nxt;
+  logic peer_reset_r;
+  logic peer_reset_nxt;
+  logic retrain_r;
+  logic retrain_nxt;
+  logic resume_r;
+  logic resume_nxt;
+  logic [WIRE_SEQ_WIDTH-1:0] resume_seq_r;
+  logic enable_r;
+
+  // message classification
+  logic linked;
+  logic msg_valid;
+  logic msg_agree;
+  logic msg_peer_reset;
+  logic msg_refresh;
+  logic train_fall;
+  logic retrain_cause;
+  logic send_now;
+  logic answer;
+  logic latch_local;
+  logic latch_peer;
+
+  assign linked = state_r == LINK_INIT || state_r == LINK_ACTIVE;
+  assign msg_valid = i_init_valid && linked;
+
+  always_comb begin
+    msg_agree = (fresh_r == i_init_msg.fresh)
+      || (!fresh_r && i_init_msg.fresh && i_init_msg.seen)
+      || (fresh_r && seen_r && !i_init_msg.fresh);
+    msg_peer_reset = !fresh_r && i_init_msg.fresh && !i_init_msg.seen;
+    // a fresh side that has seen its peer flushes on a fresh INIT without seen, but does
+    // not count it. crossed first INITs look the same as a peer reset during the
+    // handshake, and in both cases nothing has been sent from this side yet.
+    msg_refresh = fresh_r && seen_r && i_init_msg.fresh && !i_init_msg.seen;
+  end
+
+  assign train_fall = train_done_r && !i_phy_train_done;
+  assign retrain_cause = train_fall || i_replay_limit || i_retrain_req;
+
+  // state machine
+  always_comb begin
+    state_nxt = state_r;
+    fresh_nxt = fresh_r;
+    seen_nxt = seen_r;
+    local_latched_nxt = local_latched_r;
+    flush_nxt = 1'b0;
+    peer_reset_nxt = 1'b0;
+    retrain_nxt = 1'b0;
+    resume_nxt = 1'b0;
+    answer = 1'b0;
+    latch_peer = 1'b0;
+
+    unique case (state_r)
+      LINK_DOWN: begin
+        state_nxt = LINK_TRAIN;
+      end
+
+      LINK_TRAIN: begin
+        if (i_phy_train_done) begin
+          state_nxt = LINK_INIT;
+        end
+      end
+
+      // some PHYs keep train_done high through a short request drop, so give up waiting
+      LINK_RETRAIN: begin
+        if (!i_phy_train_done || timer_r == '0) begin
+          state_nxt = LINK_TRAIN;
+        end
+      end
+
+      LINK_INIT, LINK_ACTIVE: begin
+        if (retrain_cause) begin
+          state_nxt   = LINK_RETRAIN;
+          retrain_nxt = 1'b1;
+        end else if (msg_valid && msg_peer_reset) begin
+          state_nxt = LINK_INIT;
+          fresh_nxt = 1'b1;
+          seen_nxt = 1'b1;
+          local_latched_nxt = 1'b0;
+          flush_nxt = 1'b1;
+          peer_reset_nxt = 1'b1;
+        end else if (msg_valid && msg_refresh) begin
+          flush_nxt = 1'b1;
+        end else if (msg_valid && msg_agree) begin
+          seen_nxt = 1'b1;
+          if (i_init_msg.seen) begin
+            if (state_r == LINK_INIT) begin
+              state_nxt  = LINK_ACTIVE;
+              fresh_nxt  = 1'b0;
+              latch_peer = fresh_r;
+              resume_nxt = !(fresh_r && i_init_msg.fresh);
+            end else begin
+              answer = 1'b1;
+            end
+          end
+        end
+      end
+
+      default: begin
+        state_nxt = LINK_DOWN;
+      end
+    endcase
+
+    // a restart discards own state and trains again from scratch
+    if (i_restart_req) begin
+      state_nxt = LINK_RETRAIN;
+      fresh_nxt = 1'b1;
+      seen_nxt = 1'b0;
+      local_latched_nxt = 1'b0;
+      flush_nxt = 1'b1;
+      peer_reset_nxt = 1'b0;
+      retrain_nxt = 1'b0;
+      resume_nxt = 1'b0;
+      answer = 1'b0;
+      latch_peer = 1'b0;
+    end
+
+    latch_local = state_nxt == LINK_INIT && fresh_nxt && !local_latched_nxt;
+    if (latch_local) begin
+      local_latched_nxt = 1'b1;
+    end
+  end
+
+  // INIT requests
+  always_comb begin
+    init_pending_nxt = init_pending_r;
+    init_req_nxt = 1'b0;
+    timer_nxt = timer_r;
+    if (i_init_sent) begin
+      init_pending_nxt = 1'b0;
+    end
+
+    // send at once on entering INIT, on a first agreeing INIT and on a peer reset
+    send_now = (state_nxt == LINK_INIT && state_r != LINK_INIT)
+      || (seen_nxt && !seen_r) || peer_reset_nxt;
+
+    if (state_nxt == LINK_INIT) begin
+      if ((send_now || timer_r == '0) && !init_pending_nxt) begin
+        init_req_nxt = 1'b1;
+        timer_nxt = TIMER_WIDTH'(INIT_PERIOD - 1);
+      end else if (timer_r != '0) begin
+        timer_nxt = timer_r - 1'b1;
+      end
+    end else if (state_nxt == LINK_ACTIVE) begin
+      if (state_r != LINK_ACTIVE) begin
+        init_req_nxt = send_now && !init_pending_nxt;
+        timer_nxt = init_req_nxt ? TIMER_WIDTH'(ANSWER_HOLDOFF - 1) : '0;
+      end else if (answer && timer_r == '0 && !init_pending_nxt) begin
+        init_req_nxt = 1'b1;
+        timer_nxt = TIMER_WIDTH'(ANSWER_HOLDOFF - 1);
+      end else if (timer_r != '0) begin
+        timer_nxt = timer_r - 1'b1;
+      end
+    end else if (state_nxt == LINK_RETRAIN) begin
+      init_pending_nxt = 1'b0;
+      if (state_r != LINK_RETRAIN) begin
+        timer_nxt = TIMER_WIDTH'(RETRAIN_CYCLES - 1);
+      end else if (timer_r != '0) begin
+        timer_nxt = timer_r - 1'b1;
+      end
+    end else begin
+      init_pending_nxt = 1'b0;
+      timer_nxt = '0;
+    end
+
+    if (init_req_nxt) begin
+      init_pending_nxt = 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      state_r <= LINK_DOWN;
+      fresh_r <= 1'b1;
+      seen_r <= 1'b0;
+      train_req_r <= 1'b0;
+      train_done_r <= 1'b0;
+      init_pending_r <= 1'b0;
+      init_req_r <= 1'b0;
+      timer_r <= '0;
+      local_latched_r <= 1'b0;
+      flush_r <= 1'b0;
+      peer_reset_r <= 1'b0;
+      retrain_r <= 1'b0;
+      resume_r <= 1'b0;
+      enable_r <= 1'b0;
+    end else begin
+      state_r <= state_nxt;
+      fresh_r <= fresh_nxt;
+      seen_r <= seen_nxt;
+      train_req_r <= state_nxt != LINK_DOWN && state_nxt != LINK_RETRAIN;
+      train_done_r <= i_phy_train_done;
+      init_pending_r <= init_pending_nxt;
+      init_req_r <= init_req_nxt;
+      timer_r <= timer_nxt;
+      local_latched_r <= local_latched_nxt;
+      flush_r <= flush_nxt;
+      peer_reset_r <= peer_reset_nxt;
+      retrain_r <= retrain_nxt;
+      resume_r <= resume_nxt;
+      enable_r <= state_nxt == LINK_INIT || state_nxt == LINK_ACTIVE;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (resume_nxt) begin
+      resume_seq_r <= i_init_msg.expected_seq;
+    end
+  end
+
+  // receive limits
+  logic [POOL_WIDTH-1:0] reserve_sum;
+  logic [MAX_CHANNELS-1:0][RESERVE_WIDTH-1:0] local_reserve_r;
+  logic [POOL_WIDTH-1:0] local_pool_r;
+  logic [7:0] local_pool_cap_r;
+  logic local_gclk;
+  logic peer_gclk;
+
+  always_comb begin
+    reserve_sum = '0;
+    for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
+      reserve_sum = reserve_sum + POOL_WIDTH'(i_cfg_reserve[ch]);
+    end
+  end
+
+  bl_clock_gate u_local_gate (
+      .i_clk    (i_clk),
+      .i_en     (latch_local),
+      .i_test_en(1'b0),
+      .o_gclk   (local_gclk)
+  );
+
+  always_ff @(posedge local_gclk) begin
+    local_reserve_r <= i_cfg_reserve;
+    local_pool_r <= POOL_WIDTH'(RX_SLOTS) - reserve_sum;
+    local_pool_cap_r <= i_cfg_pool_cap;
+  end
+
+  // only the peer build options are reset, the register file shows them before the handshake
+  limits_t peer_latched_r;
+  logic [2:0] peer_options_r;
+
+  bl_clock_gate u_peer_gate (
+      .i_clk    (i_clk),
+      .i_en     (latch_peer),
+      .i_test_en(1'b0),
+      .o_gclk   (peer_gclk)
+  );
+
+  always_ff @(posedge peer_gclk) begin
+    peer_latched_r <= i_init_msg.limits;
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peer_options_r <= '0;
+    end else if (latch_peer) begin
+      peer_options_r <= {
+        i_init_msg.limits.lp_en, i_init_msg.limits.time_en, i_init_msg.limits.tunnel_en
+      };
+    end
+  end
+
+  always_comb begin
+    o_peer_limits = peer_latched_r;
+    o_peer_limits.lp_en = peer_options_r[2];
+    o_peer_limits.time_en = peer_options_r[1];
+    o_peer_limits.tunnel_en = peer_options_r[0];
+  end
+
+  always_comb begin
+    o_local_limits = '0;
+    o_local_limits.lp_en = LP_EN;
+    o_local_limits.time_en = TIME_EN;
+    o_local_limits.tunnel_en = TUNNEL_EN;
+    o_local_limits.tunnel_rsp_depth = TUNNEL_DEPTH;
+    o_local_limits.tunnel_req_depth = TUNNEL_DEPTH;
+    o_local_limits.pool_cap = local_pool_cap_r;
+    o_local_limits.pool = local_pool_r;
+    o_local_limits.reserve = local_reserve_r;
+  end
+
+  // outputs
+  // gated with reset so the request is low in the first reset cycle too
+  assign o_phy_train_req = train_req_r && i_rst_n;
+  assign o_phy_lp_req = 1'b0;
+  assign o_init_req = init_req_r;
+  assign o_init_fresh = fresh_r;
+  assign o_init_seen = seen_r;
+  assign o_state = state_r;
+  assign o_active = state_r == LINK_ACTIVE;
+  assign o_tx_enable = enable_r;
+  assign o_rx_enable = enable_r;
+  assign o_flush = flush_r;
+  assign o_resume = resume_r;
+  assign o_resume_seq = resume_seq_r;
+  assign o_retrain = retrain_r;
+  assign o_peer_reset = peer_reset_r;
+
+  // low-power idle is not built yet
+  logic unused_lp;
+  assign unused_lp = ^{i_phy_lp_ack, i_lp_enable, i_lp_entry_delay, i_tx_idle, i_sched_busy,
+                       i_ingress_busy, i_tunnel_busy, i_time_req, i_init_msg.credit};
+
+`ifndef SYNTHESIS
+  logic past_valid_r;
+
+  always_ff @(posedge i_clk) begin
+    past_valid_r <= i_rst_n;
+  end
+
+  a_init_req_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_init_req |-> (o_state == LINK_INIT || o_state == LINK_ACTIVE))
+  else $error("bl_link: INIT requested in state %s", o_state.name());
+
+  a_flush_fresh :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> o_init_fresh && !o_active)
+  else $error("bl_link: flush without a fresh handshake");
+
+  a_resume_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_resume |-> o_active && !o_init_fresh)
+  else $error("bl_link: resume outside ACTIVE");
+
+  a_one_init :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    init_req_nxt |-> !init_pending_r || i_init_sent)
+  else $error("bl_link: second INIT requested before the first was sent");
+
+  a_no_lp :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state != LINK_LP && !o_phy_lp_req)
+  else $error("bl_link: low-power state entered");
+
+  a_transition :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && state_r != $past(
+      state_r
+  ) |-> ($past(
+      state_r
+  ) == LINK_DOWN && state_r inside {LINK_TRAIN, LINK_RETRAIN}) || ($past(
+      state_r
+  ) == LINK_TRAIN && state_r inside {LINK_INIT, LINK_RETRAIN}) || ($past(
+      state_r
+  ) == LINK_INIT && state_r inside {LINK_ACTIVE, LINK_RETRAIN}) || ($past(
+      state_r
+  ) == LINK_ACTIVE && state_r inside {LINK_INIT, LINK_RETRAIN}) || ($past(
+      state_r
+  ) == LINK_RETRAIN && state_r == LINK_TRAIN))
+  else $error("bl_link: illegal transition %0d to %0d", $past(state_r), state_r);
+
+  a_train_req_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_phy_train_req)
+  else $error("bl_link: train request during reset");
+`endif
 
 endmodule
