@@ -354,8 +354,9 @@ Piece rule
 ~~~~~~~~~~
 
 The transmitter keeps a piece debt. Every DATA flit sent, replays included,
-raises it by its piece count minus two, and every flit slot (two cycles)
-without a DATA flit lowers it by two, floored at zero. A new DATA flit that
+changes it by its piece count minus two, and every flit slot (two cycles)
+without a DATA flit lowers it by two. The debt is floored at zero after every
+slot, so a run of one-piece flits earns nothing for later. A new DATA flit that
 would raise the debt above one is closed early with padding, and a replayed
 flit that would do so waits for an empty slot. The receiver unpacks one piece
 per cycle, so this keeps it from falling behind.

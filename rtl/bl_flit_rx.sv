@@ -46,4 +46,359 @@ module bl_flit_rx #(
 
   import bl_pkg::*;
 
+  localparam logic [31:0] CRC_RESIDUE = 32'hDEBB20E3;
+  localparam int unsigned PAYLOAD_LO_WIDTH = BEAT0_PAYLOAD_BYTES * 8;
+  localparam int unsigned PAYLOAD_HI_WIDTH = FLIT_PAYLOAD_WIDTH - PAYLOAD_LO_WIDTH;
+  localparam int unsigned INIT_CREDIT_BYTE = 13;
+  localparam int unsigned MSG_BYTES = 25;
+  localparam int unsigned MSG_WIDTH = MSG_BYTES * 8;
+
+  typedef logic [SEQ_WIDTH-1:0] seq_t;
+
+  // beat alignment
+  logic take;
+  logic take_beat0;
+  logic take_beat1;
+  logic beat1_due_r;
+  logic aligned_r;
+  logic check_valid_r;
+
+  // flit registers
+  logic beat0_gclk;
+  logic beat1_gclk;
+  /* verilator lint_off UNUSEDSIGNAL */
+  // reserved header bits are ignored on receive
+  flit_hdr_t hdr_r;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic [PAYLOAD_LO_WIDTH-1:0] payload_lo_r;
+  logic [PAYLOAD_HI_WIDTH-1:0] payload_hi_r;
+  logic [FLIT_PAYLOAD_WIDTH-1:0] payload;
+  logic [TIME_WIDTH-1:0] time_r;
+  logic [31:0] crc_seed;
+  logic [31:0] crc_next;
+  logic [31:0] crc_r;
+
+  // check
+  logic crc_good;
+  logic good;
+  logic is_data;
+  logic is_ack;
+  logic is_time;
+  logic is_init;
+  logic kind_unknown;
+  seq_t expected;
+  seq_t seq_diff;
+  logic data_good;
+  logic in_order;
+  logic ahead;
+  logic duplicate;
+  logic nak_raise;
+  logic accept;
+
+  // go-back-N state
+  seq_t ack_seq_r;
+  logic nak_pending_r;
+  logic nak_block_r;
+
+  // peer state and messages
+  credit_vec_t peer_credit;
+  logic [WIRE_SEQ_WIDTH-1:0] peer_ack_r;
+  logic peer_nak_r;
+  logic msg_gclk;
+  logic msg_load;
+  logic [MSG_WIDTH-1:0] msg_r;
+  logic [TIME_WIDTH-1:0] capture_r;
+
+  // event pulses
+  logic peer_ack_valid_r;
+  logic init_valid_r;
+  logic time_valid_r;
+  logic crc_error_r;
+  logic seq_error_r;
+  logic dup_flit_r;
+  logic unpack_proto_error;
+  logic [2:0] proto_events;
+  logic [1:0] proto_backlog_r;
+  logic proto_error_r;
+
+  assign take = i_rx_enable && i_phy_rx_valid;
+  assign take_beat0 = take && !beat1_due_r;
+  assign take_beat1 = take && beat1_due_r;
+
+  // a beat 0 without its beat 1 is dropped, and the next valid beat starts a flit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat1_due_r <= 1'b0;
+      aligned_r <= 1'b0;
+      check_valid_r <= 1'b0;
+    end else begin
+      beat1_due_r <= take_beat0;
+      aligned_r <= i_rx_enable && (aligned_r || take_beat1);
+      check_valid_r <= take_beat1;
+    end
+  end
+
+  // beat registers
+  bl_clock_gate u_beat0_gate (
+    .i_clk    (i_clk),
+    .i_en     (take_beat0),
+    .i_test_en(1'b0),
+    .o_gclk   (beat0_gclk)
+  );
+
+  bl_clock_gate u_beat1_gate (
+    .i_clk    (i_clk),
+    .i_en     (take_beat1),
+    .i_test_en(1'b0),
+    .o_gclk   (beat1_gclk)
+  );
+
+  always_ff @(posedge beat0_gclk) begin
+    hdr_r <= i_phy_rx_data[$bits(flit_hdr_t)-1:0];
+    payload_lo_r <= i_phy_rx_data[PHY_WIDTH-1:$bits(flit_hdr_t)];
+    time_r <= i_time;
+  end
+
+  always_ff @(posedge beat1_gclk) begin
+    payload_hi_r <= i_phy_rx_data[PAYLOAD_HI_WIDTH-1:0];
+  end
+
+  assign payload  = {payload_hi_r, payload_lo_r};
+
+  // crc over both whole beats, so a good flit leaves the fixed residue
+  assign crc_seed = beat1_due_r ? crc_r : '1;
+
+  bl_crc32 #(
+    .BYTES(PHY_BYTES)
+  ) u_crc (
+    .i_crc (crc_seed),
+    .i_data(i_phy_rx_data),
+    .o_crc (crc_next)
+  );
+
+  always_ff @(posedge i_clk) begin
+    if (take) begin
+      crc_r <= crc_next;
+    end
+  end
+
+  // flit check
+  assign crc_good = crc_r == CRC_RESIDUE;
+  assign good = check_valid_r && crc_good;
+  assign is_data = hdr_r.kind == KIND_DATA;
+  assign is_ack = hdr_r.kind == KIND_ACK;
+  assign is_time = hdr_r.kind == KIND_TIME;
+  assign is_init = hdr_r.kind == KIND_INIT;
+  assign kind_unknown = !(is_data || is_ack || is_time || is_init);
+
+  // sequence check, modulo the window
+  assign expected = ack_seq_r + seq_t'(1);
+  assign seq_diff = seq_t'(hdr_r.seq) - expected;
+  assign data_good = good && is_data;
+  assign in_order = data_good && seq_diff == '0;
+  assign ahead = data_good && seq_diff != '0 && !seq_diff[SEQ_WIDTH-1];
+  assign duplicate = data_good && seq_diff[SEQ_WIDTH-1];
+  assign nak_raise = ((check_valid_r && !crc_good) || ahead) && !nak_block_r && !i_flush;
+  assign accept = in_order && !i_flush;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      ack_seq_r <= '1;
+      nak_pending_r <= 1'b0;
+      nak_block_r <= 1'b0;
+    end else begin
+      if (accept) begin
+        ack_seq_r <= expected;
+      end
+      nak_pending_r <= nak_raise || (nak_pending_r && !i_nak_sent);
+      nak_block_r   <= !accept && (nak_block_r || nak_raise);
+    end
+  end
+
+  // credit counts, one gated group per class
+  for (genvar class_index = 0; class_index < NUM_CREDIT_CLASSES; class_index++) begin : g_credit
+    logic load;
+    logic credit_gclk;
+    credit_count_t value;
+    credit_count_t count_r;
+
+    assign load = !i_rst_n || i_flush || (good && (is_ack || is_init ||
+        hdr_r.credit_class == CREDIT_CLASS_WIDTH'(class_index)));
+
+    always_comb begin
+      if (!i_rst_n || i_flush) begin
+        value = '0;
+      end else if (is_ack) begin
+        value = payload[class_index*8+:8];
+      end else if (is_init) begin
+        value = payload[(INIT_CREDIT_BYTE+class_index)*8+:8];
+      end else begin
+        value = hdr_r.credit_count;
+      end
+    end
+
+    bl_clock_gate u_credit_gate (
+      .i_clk    (i_clk),
+      .i_en     (load),
+      .i_test_en(1'b0),
+      .o_gclk   (credit_gclk)
+    );
+
+    always_ff @(posedge credit_gclk) begin
+      count_r <= value;
+    end
+
+    assign peer_credit[class_index] = count_r;
+  end
+
+  // peer ack and nak
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peer_ack_r <= '0;
+      peer_nak_r <= 1'b0;
+    end else if (good) begin
+      peer_ack_r <= hdr_r.ack;
+      peer_nak_r <= hdr_r.nak;
+    end
+  end
+
+  // init and time payloads, with the arrival time of beat 0
+  assign msg_load = good && (is_init || is_time);
+
+  bl_clock_gate u_msg_gate (
+    .i_clk    (i_clk),
+    .i_en     (msg_load),
+    .i_test_en(1'b0),
+    .o_gclk   (msg_gclk)
+  );
+
+  always_ff @(posedge msg_gclk) begin
+    msg_r <= payload[MSG_WIDTH-1:0];
+    capture_r <= time_r;
+  end
+
+  // event pulses
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      peer_ack_valid_r <= 1'b0;
+      init_valid_r <= 1'b0;
+      time_valid_r <= 1'b0;
+      crc_error_r <= 1'b0;
+      seq_error_r <= 1'b0;
+      dup_flit_r <= 1'b0;
+    end else begin
+      peer_ack_valid_r <= good;
+      init_valid_r <= good && is_init;
+      time_valid_r <= good && is_time;
+      crc_error_r <= check_valid_r && !crc_good;
+      seq_error_r <= ahead;
+      dup_flit_r <= duplicate;
+    end
+  end
+
+  // an unknown kind and a malformed segment can meet in one cycle, so the second
+  // pulse is held back rather than lost
+  assign proto_events = 3'(good && kind_unknown) + 3'(unpack_proto_error) + 3'(proto_backlog_r);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      proto_error_r   <= 1'b0;
+      proto_backlog_r <= '0;
+    end else begin
+      proto_error_r <= proto_events != '0;
+      if (proto_events == '0) begin
+        proto_backlog_r <= '0;
+      end else if (proto_events > 3'd4) begin
+        proto_backlog_r <= '1;
+      end else begin
+        proto_backlog_r <= 2'(proto_events - 3'd1);
+      end
+    end
+  end
+
+  // segment unpacking
+  bl_flit_rx_unpack #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_unpack (
+    .i_clk          (i_clk),
+    .i_rst_n        (i_rst_n),
+    .i_flush        (i_flush),
+    .i_commit       (accept),
+    .i_payload      (payload),
+    .o_piece_valid  (o_piece_valid),
+    .o_piece_hdr    (o_piece_hdr),
+    .o_piece_first  (o_piece_first),
+    .o_piece_last   (o_piece_last),
+    .o_piece_data   (o_piece_data),
+    .o_piece_mask   (o_piece_mask),
+    .o_tun_seg_valid(o_tun_seg_valid),
+    .o_tun_seg_hdr  (o_tun_seg_hdr),
+    .o_tun_seg_data (o_tun_seg_data),
+    .o_proto_error  (unpack_proto_error)
+  );
+
+  // outputs
+  assign o_ack_seq = WIRE_SEQ_WIDTH'(ack_seq_r);
+  assign o_nak_pending = nak_pending_r;
+  assign o_ack_resend = dup_flit_r;
+  assign o_peer_ack_valid = peer_ack_valid_r;
+  assign o_peer_ack = peer_ack_r;
+  assign o_peer_nak = peer_nak_r;
+  assign o_peer_credit = peer_credit;
+
+  // init byte layout to init_msg_t
+  always_comb begin
+    o_init_msg = '0;
+    o_init_msg.fresh = msg_r[0];
+    o_init_msg.seen = msg_r[1];
+    o_init_msg.limits.tunnel_en = msg_r[2];
+    o_init_msg.limits.time_en = msg_r[3];
+    o_init_msg.limits.lp_en = msg_r[4];
+    o_init_msg.expected_seq = msg_r[8+:WIRE_SEQ_WIDTH];
+    for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
+      o_init_msg.limits.reserve[channel] = msg_r[16+channel*RESERVE_WIDTH+:RESERVE_WIDTH];
+    end
+    o_init_msg.limits.pool = msg_r[80+:8];
+    o_init_msg.limits.pool_cap = msg_r[88+:8];
+    o_init_msg.limits.tunnel_req_depth = msg_r[96+:4];
+    o_init_msg.limits.tunnel_rsp_depth = msg_r[100+:4];
+    o_init_msg.credit = peer_credit;
+  end
+  assign o_init_valid = init_valid_r;
+
+  // time byte layout to time_msg_t
+  assign o_time_msg.frame_time = msg_r[0+:TIME_WIDTH];
+  assign o_time_msg.tx_stamp = msg_r[64+:TIME_WIDTH];
+  assign o_time_msg.measure = msg_r[128+:TIME_WIDTH];
+  assign o_time_msg.measure_valid = msg_r[192];
+  assign o_time_valid = time_valid_r;
+  assign o_time_capture = capture_r;
+
+  assign o_crc_error = crc_error_r;
+  assign o_seq_error = seq_error_r;
+  assign o_dup_flit = dup_flit_r;
+  assign o_proto_error = proto_error_r;
+
+`ifndef SYNTHESIS
+  a_beats_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aligned_r && beat1_due_r && i_rx_enable |-> i_phy_rx_valid)
+  else $error("bl_flit_rx: beat 1 missing after alignment");
+
+  a_one_check_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      {in_order, ahead, duplicate, check_valid_r && !crc_good}
+  ));
+
+  a_pending_needs_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
+      o_nak_pending
+  ) |-> $past(
+      nak_raise
+  ));
+
+  a_good_or_bad :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_crc_error && o_peer_ack_valid));
+`endif
+
 endmodule
