@@ -3,69 +3,465 @@ module bl_flit_tx #(
   parameter int unsigned SEQ_WIDTH = bl_pkg::SEQ_WIDTH,
   parameter bit TIME_EN = bl_pkg::TIME_EN
 ) (
-  input  logic                                                        i_clk,
-  input  logic                                                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic                                                        i_grant_valid,
-  output logic                                                        o_grant_ready,
-  output logic                                                        o_grant_tunnel_ok,
-  input  bl_pkg::seg_hdr_t                                            i_grant_hdr,
-  input  logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0]              i_grant_word,
-  input  logic                                                        i_grant_discard,
-  input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0]                         i_grant_data,
+  input  logic                                                       i_grant_valid,
+  output logic                                                       o_grant_ready,
+  output logic                                                       o_grant_tunnel_ok,
+  input  bl_pkg::seg_hdr_t                                           i_grant_hdr,
+  input  logic             [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_grant_word,
+  input  logic                                                       i_grant_discard,
+  input  logic             [           bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_grant_data,
 
-  output logic                                                        o_rd_push,
-  output logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                     o_rd_push_channel,
-  output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0]              o_rd_push_word,
-  output logic [bl_pkg::SEG_LEN_WIDTH-1:0]                            o_rd_push_len,
-  output logic                                                        o_rd_push_discard,
-  output logic [bl_pkg::RD_TAG_WIDTH-1:0]                             o_rd_push_tag,
-  input  logic                                                        i_rd_push_ready,
-  input  logic                                                        i_rd_idle,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0]                             i_rd_valid,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0][63:0]                       i_rd_data,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0][bl_pkg::RD_TAG_WIDTH-1:0]   i_rd_tag,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0][2:0]                        i_rd_word,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0][3:0]                        i_rd_bytes,
+  output logic o_rd_push,
+  output logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0] o_rd_push_channel,
+  output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_rd_push_word,
+  output logic [bl_pkg::SEG_LEN_WIDTH-1:0] o_rd_push_len,
+  output logic o_rd_push_discard,
+  output logic [bl_pkg::RD_TAG_WIDTH-1:0] o_rd_push_tag,
+  input logic i_rd_push_ready,
+  input logic i_rd_idle,
+  input logic [bl_pkg::SEGBUF_BANKS-1:0] i_rd_valid,
+  input logic [bl_pkg::SEGBUF_BANKS-1:0][63:0] i_rd_data,
+  input logic [bl_pkg::SEGBUF_BANKS-1:0][bl_pkg::RD_TAG_WIDTH-1:0] i_rd_tag,
+  input logic [bl_pkg::SEGBUF_BANKS-1:0][2:0] i_rd_word,
+  input logic [bl_pkg::SEGBUF_BANKS-1:0][3:0] i_rd_bytes,
 
-  input  logic [bl_pkg::WIRE_SEQ_WIDTH-1:0]                           i_rx_ack_seq,
-  input  logic                                                        i_rx_nak_pending,
-  output logic                                                        o_rx_nak_sent,
-  input  logic                                                        i_rx_ack_resend,
-  input  logic                                                        i_peer_ack_valid,
-  input  logic [bl_pkg::WIRE_SEQ_WIDTH-1:0]                           i_peer_ack,
-  input  logic                                                        i_peer_nak,
+  input  logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_rx_ack_seq,
+  input  logic                              i_rx_nak_pending,
+  output logic                              o_rx_nak_sent,
+  input  logic                              i_rx_ack_resend,
+  input  logic                              i_peer_ack_valid,
+  input  logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_peer_ack,
+  input  logic                              i_peer_nak,
 
-  input  bl_pkg::credit_vec_t                                         i_local_credit,
+  input bl_pkg::credit_vec_t i_local_credit,
 
-  input  bl_pkg::link_state_e                                         i_link_state,
-  input  logic                                                        i_tx_enable,
-  input  logic                                                        i_init_req,
-  input  logic                                                        i_init_fresh,
-  input  logic                                                        i_init_seen,
-  input  bl_pkg::limits_t                                             i_local_limits,
-  output logic                                                        o_init_sent,
-  input  logic                                                        i_flush,
-  input  logic                                                        i_resume,
-  input  logic [bl_pkg::WIRE_SEQ_WIDTH-1:0]                           i_resume_seq,
-  output logic                                                        o_replay_limit,
-  output logic                                                        o_replay,
-  output logic                                                        o_tx_idle,
+  input  bl_pkg::link_state_e                              i_link_state,
+  input  logic                                             i_tx_enable,
+  input  logic                                             i_init_req,
+  input  logic                                             i_init_fresh,
+  input  logic                                             i_init_seen,
+  input  bl_pkg::limits_t                                  i_local_limits,
+  output logic                                             o_init_sent,
+  input  logic                                             i_flush,
+  input  logic                                             i_resume,
+  input  logic                [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_resume_seq,
+  output logic                                             o_replay_limit,
+  output logic                                             o_replay,
+  output logic                                             o_tx_idle,
 
-  input  logic [bl_pkg::TIME_WIDTH-1:0]                               i_time,
-  input  logic                                                        i_time_req,
-  input  bl_pkg::time_msg_t                                           i_time_msg,
-  output logic                                                        o_time_sent,
-  output logic [bl_pkg::TIME_WIDTH-1:0]                               o_time_stamp,
+  input  logic              [bl_pkg::TIME_WIDTH-1:0] i_time,
+  input  logic                                       i_time_req,
+  input  bl_pkg::time_msg_t                          i_time_msg,
+  output logic                                       o_time_sent,
+  output logic              [bl_pkg::TIME_WIDTH-1:0] o_time_stamp,
 
-  input  logic [15:0]                                                 i_replay_timeout,
-  input  logic [3:0]                                                  i_replay_limit,
-  input  logic [15:0]                                                 i_ack_refresh,
+  input logic [15:0] i_replay_timeout,
+  input logic [ 3:0] i_replay_limit,
+  input logic [15:0] i_ack_refresh,
 
-  output logic                                                        o_phy_tx_valid,
-  output logic [bl_pkg::PHY_WIDTH-1:0]                                o_phy_tx_data
+  output logic                         o_phy_tx_valid,
+  output logic [bl_pkg::PHY_WIDTH-1:0] o_phy_tx_data
 );
 
   import bl_pkg::*;
+
+  localparam int unsigned FLITS = 4;
+  localparam int unsigned BUF_WIDTH = 2;
+  localparam int unsigned OFFSET_WIDTH = 6;
+  localparam int unsigned HALF_BYTES = FLIT_PAYLOAD_BYTES / 2;
+  localparam int unsigned HALF_WIDTH = HALF_BYTES * 8;
+  localparam int unsigned HDR_LANE_BYTES = SEG_HDR_BYTES + TUNNEL_SEG_BYTES;
+  localparam int unsigned INIT_CREDIT_BYTE = 13;
+
+  typedef enum logic [1:0] {
+    SRC_DATA,
+    SRC_ACK,
+    SRC_INIT
+  } source_e;
+
+  if (NUM_CHANNELS == 0 || NUM_CHANNELS > MAX_CHANNELS) begin : g_bad_channels
+    $error("bl_flit_tx: NUM_CHANNELS out of range");
+  end
+  if (SEQ_WIDTH < 2 || SEQ_WIDTH > WIRE_SEQ_WIDTH) begin : g_bad_seq
+    $error("bl_flit_tx: SEQ_WIDTH out of range");
+  end
+
+  // slot state
+  logic beat1_r;
+  source_e kind_r;
+  logic valid_r;
+  logic [PHY_WIDTH-1:0] data_r;
+  logic [1:0] debt_r;
+  logic [1:0] debt_nxt;
+  logic init_pend_r;
+  logic resend_r;
+  logic [WIRE_SEQ_WIDTH-1:0] ack_sent_r;
+  logic [15:0] refresh_count_r;
+  logic refresh_due_r;
+  logic nak_sent_r;
+  logic init_sent_r;
+
+  // planner and assembly
+  logic drain;
+  logic hdr_write;
+  logic hdr_tunnel;
+  logic [BUF_WIDTH-1:0] hdr_buf;
+  logic [OFFSET_WIDTH-1:0] hdr_offset;
+  logic [HDR_LANE_BYTES-1:0] hdr_mask;
+  logic [FLITS-1:0][OFFSET_WIDTH-1:0] ret_bytes;
+  logic tx_busy;
+  logic tx_ready;
+  logic [BUF_WIDTH-1:0] tx_buf;
+  logic [1:0] tx_pieces;
+  logic [OFFSET_WIDTH-1:0] tx_end;
+  logic tx_pad;
+  logic plan_idle;
+  logic [HALF_WIDTH-1:0] data_half;
+  logic [BUF_WIDTH-1:0] read_buf_r;
+  logic [OFFSET_WIDTH-1:0] read_end_r;
+  logic read_pad_r;
+
+  assign tx_busy = beat1_r && (kind_r == SRC_DATA);
+
+  bl_flit_tx_plan #(
+    .FLITS(FLITS)
+  ) u_plan (
+    .i_clk            (i_clk),
+    .i_rst_n          (i_rst_n),
+    .i_flush          (i_flush),
+    .i_grant_valid    (i_grant_valid),
+    .o_grant_ready    (o_grant_ready),
+    .o_grant_tunnel_ok(o_grant_tunnel_ok),
+    .i_grant_channel  (i_grant_hdr.channel),
+    .i_grant_len      (i_grant_hdr.length),
+    .i_grant_word     (i_grant_word),
+    .i_grant_discard  (i_grant_discard),
+    .o_rd_push        (o_rd_push),
+    .o_rd_push_channel(o_rd_push_channel),
+    .o_rd_push_word   (o_rd_push_word),
+    .o_rd_push_len    (o_rd_push_len),
+    .o_rd_push_discard(o_rd_push_discard),
+    .o_rd_push_tag    (o_rd_push_tag),
+    .i_rd_push_ready  (i_rd_push_ready),
+    .i_rd_idle        (i_rd_idle),
+    .o_drain          (drain),
+    .o_hdr_write      (hdr_write),
+    .o_hdr_tunnel     (hdr_tunnel),
+    .o_hdr_buf        (hdr_buf),
+    .o_hdr_offset     (hdr_offset),
+    .i_ret_bytes      (ret_bytes),
+    .i_debt           (debt_r),
+    .i_tx_busy        (tx_busy),
+    .i_tx_release     (tx_busy),
+    .o_tx_ready       (tx_ready),
+    .o_tx_buf         (tx_buf),
+    .o_tx_pieces      (tx_pieces),
+    .o_tx_end         (tx_end),
+    .o_tx_pad         (tx_pad),
+    .o_idle           (plan_idle)
+  );
+
+  assign hdr_mask = hdr_tunnel ? HDR_LANE_BYTES'((16'h1 << (SEG_HDR_BYTES + 32'(i_grant_hdr.length))) - 1'b1)
+                               : HDR_LANE_BYTES'((1 << SEG_HDR_BYTES) - 1);
+
+  bl_flit_tx_asm #(
+    .FLITS(FLITS)
+  ) u_asm (
+    .i_clk       (i_clk),
+    .i_drain     (drain),
+    .i_rd_valid  (i_rd_valid),
+    .i_rd_data   (i_rd_data),
+    .i_rd_tag    (i_rd_tag),
+    .i_rd_word   (i_rd_word),
+    .i_rd_bytes  (i_rd_bytes),
+    .o_ret_bytes (ret_bytes),
+    .i_hdr_write (hdr_write),
+    .i_hdr_buf   (hdr_buf),
+    .i_hdr_offset(hdr_offset),
+    .i_hdr_bytes ({i_grant_data, i_grant_hdr}),
+    .i_hdr_mask  (hdr_mask),
+    .i_rd_buf    (beat1_r ? read_buf_r : tx_buf),
+    .i_rd_half   (beat1_r),
+    .i_rd_end    (beat1_r ? read_end_r : tx_end),
+    .i_rd_pad    (beat1_r ? read_pad_r : tx_pad),
+    .o_half      (data_half)
+  );
+
+  // sequence numbers and replay store
+  logic [SEQ_WIDTH-1:0] seq;
+  logic window_full;
+  logic window_empty;
+  logic send_data;
+  logic [HALF_WIDTH-1:0] half;
+
+  bl_flit_tx_replay #(
+    .SEQ_WIDTH(SEQ_WIDTH)
+  ) u_replay (
+    .i_clk           (i_clk),
+    .i_rst_n         (i_rst_n),
+    .i_flush         (i_flush),
+    .i_data_start    (send_data),
+    .i_data_beat1    (tx_busy),
+    .i_pieces        (tx_pieces),
+    .i_half          (half),
+    .o_seq           (seq),
+    .o_window_full   (window_full),
+    .o_window_empty  (window_empty),
+    .i_peer_ack_valid(i_peer_ack_valid),
+    .i_peer_ack      (i_peer_ack),
+    .i_resume        (i_resume),
+    .i_resume_seq    (i_resume_seq)
+  );
+
+  // credit field
+  logic send_init;
+  logic send_ack;
+  logic start;
+  logic [CREDIT_CLASS_WIDTH-1:0] credit_class;
+  logic [CREDIT_COUNT_WIDTH-1:0] credit_count;
+  logic credit_news;
+
+  bl_flit_tx_credit u_credit (
+    .i_clk         (i_clk),
+    .i_rst_n       (i_rst_n),
+    .i_flush       (i_flush),
+    .i_local_credit(i_local_credit),
+    .i_sent_one    (send_data),
+    .i_sent_all    (send_init || send_ack),
+    .o_class       (credit_class),
+    .o_count       (credit_count),
+    .o_news        (credit_news)
+  );
+
+  // slot choice
+  logic link_active;
+  logic slot_free;
+  logic ack_news;
+  logic ack_due;
+
+  assign link_active = i_link_state == LINK_ACTIVE;
+  assign slot_free = !beat1_r && i_tx_enable;
+  assign ack_news = (i_rx_ack_seq != ack_sent_r) || i_rx_nak_pending || resend_r || credit_news;
+  assign ack_due = link_active && (ack_news || refresh_due_r);
+  assign send_init = slot_free && init_pend_r;
+  assign send_data = slot_free && !init_pend_r && link_active && tx_ready && !window_full;
+  assign send_ack = slot_free && !init_pend_r && !send_data && ack_due;
+  assign start = send_init || send_data || send_ack;
+
+  // control payloads
+  logic [FLIT_PAYLOAD_BYTES-1:0][7:0] ack_payload;
+  logic [FLIT_PAYLOAD_BYTES-1:0][7:0] init_payload;
+  logic [SEQ_WIDTH-1:0] expected_seq;
+
+  assign expected_seq = i_rx_ack_seq[SEQ_WIDTH-1:0] + 1'b1;
+
+  always_comb begin
+    ack_payload  = '0;
+    init_payload = '0;
+    for (int n = 0; n < NUM_CREDIT_CLASSES; n++) begin
+      ack_payload[n] = i_local_credit[n];
+      init_payload[INIT_CREDIT_BYTE+n] = i_local_credit[n];
+    end
+    init_payload[0] = {
+      3'b000,
+      i_local_limits.lp_en,
+      i_local_limits.time_en,
+      i_local_limits.tunnel_en,
+      i_init_seen,
+      i_init_fresh
+    };
+    init_payload[1] = 8'(expected_seq);
+    for (int i = 0; i < MAX_CHANNELS / 2; i++) begin
+      init_payload[2+i] = {i_local_limits.reserve[2*i+1], i_local_limits.reserve[2*i]};
+    end
+    init_payload[10] = i_local_limits.pool;
+    init_payload[11] = i_local_limits.pool_cap;
+    init_payload[12] = {i_local_limits.tunnel_rsp_depth, i_local_limits.tunnel_req_depth};
+  end
+
+  // half-flit source
+  source_e source;
+  logic [HALF_WIDTH-1:0] init_half;
+  logic [HALF_WIDTH-1:0] ack_half;
+
+  always_comb begin
+    if (beat1_r) begin
+      source = kind_r;
+    end else if (send_init) begin
+      source = SRC_INIT;
+    end else if (send_data) begin
+      source = SRC_DATA;
+    end else begin
+      source = SRC_ACK;
+    end
+    init_half = beat1_r ? init_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : init_payload[HALF_BYTES-1:0];
+    ack_half = beat1_r ? ack_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : ack_payload[HALF_BYTES-1:0];
+    case (source)
+      SRC_DATA: half = data_half;
+      SRC_INIT: half = init_half;
+      default:  half = ack_half;
+    endcase
+  end
+
+  // flit header
+  flit_hdr_t header;
+
+  always_comb begin
+    header = '0;
+    case (source)
+      SRC_DATA: header.kind = KIND_DATA;
+      SRC_INIT: header.kind = KIND_INIT;
+      default:  header.kind = KIND_ACK;
+    endcase
+    header.seq = (source == SRC_DATA) ? WIRE_SEQ_WIDTH'(seq) : '0;
+    header.ack = i_rx_ack_seq;
+    header.nak = i_rx_nak_pending;
+    header.credit_class = credit_class;
+    header.credit_count = credit_count;
+  end
+
+  // crc across the two beats
+  logic [PHY_WIDTH-1:0] beat0;
+  logic [PHY_WIDTH-1:0] beat_nxt;
+  logic [31:0] crc;
+
+  assign beat0 = {half, header};
+  assign beat_nxt = beat1_r ? {crc, half} : beat0;
+
+  bl_flit_tx_crc u_crc (
+    .i_clk       (i_clk),
+    .i_beat0_load(start),
+    .i_beat0     (beat0),
+    .i_beat1     (half),
+    .o_crc       (crc)
+  );
+
+  // phy register, gated because it loads only while a flit is sent
+  logic phy_load;
+  logic phy_clk;
+
+  assign phy_load = start || beat1_r;
+
+  bl_clock_gate u_phy_gate (
+    .i_clk    (i_clk),
+    .i_en     (phy_load),
+    .i_test_en(1'b0),
+    .o_gclk   (phy_clk)
+  );
+
+  always_ff @(posedge phy_clk) begin
+    data_r <= beat_nxt;
+  end
+
+  // beat 1 reads the flit that beat 0 came from, even across a flush
+  always_ff @(posedge i_clk) begin
+    if (send_data) begin
+      read_buf_r <= tx_buf;
+      read_end_r <= tx_end;
+      read_pad_r <= tx_pad;
+    end
+  end
+
+  // piece debt, one piece drained per idle cycle
+  always_comb begin
+    logic [2:0] sum;
+    sum = {1'b0, debt_r} + {1'b0, tx_pieces};
+    debt_nxt = debt_r;
+    if (send_data) begin
+      debt_nxt = (sum > 3'd2) ? 2'(sum - 3'd2) : 2'd0;
+    end else if (start) begin
+      debt_nxt = '0;
+    end else if (!beat1_r && debt_r != '0) begin
+      debt_nxt = debt_r - 1'b1;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      beat1_r <= 1'b0;
+      kind_r <= SRC_ACK;
+      valid_r <= 1'b0;
+      init_pend_r <= 1'b0;
+      nak_sent_r <= 1'b0;
+      init_sent_r <= 1'b0;
+    end else begin
+      beat1_r <= start;
+      if (start) begin
+        kind_r <= source;
+      end
+      valid_r <= phy_load;
+      init_pend_r <= i_init_req || (init_pend_r && !send_init);
+      nak_sent_r <= start && i_rx_nak_pending;
+      init_sent_r <= send_init;
+    end
+  end
+
+  // header news
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      debt_r <= '0;
+      resend_r <= 1'b0;
+      ack_sent_r <= '1;
+      refresh_count_r <= '0;
+      refresh_due_r <= 1'b0;
+    end else begin
+      debt_r   <= debt_nxt;
+      resend_r <= i_rx_ack_resend || (resend_r && !start);
+      if (start) begin
+        ack_sent_r <= i_rx_ack_seq;
+      end
+      if (!link_active || send_ack) begin
+        refresh_count_r <= '0;
+        refresh_due_r   <= 1'b0;
+      end else if (refresh_count_r >= i_ack_refresh) begin
+        refresh_due_r <= 1'b1;
+      end else begin
+        refresh_count_r <= refresh_count_r + 1'b1;
+      end
+    end
+  end
+
+  assign o_phy_tx_valid = valid_r && i_rst_n;
+  assign o_phy_tx_data = data_r;
+  assign o_rx_nak_sent = nak_sent_r;
+  assign o_init_sent = init_sent_r;
+  assign o_tx_idle = plan_idle && window_empty && i_rd_idle && !beat1_r && !init_pend_r && !ack_news;
+
+  // replay and time transfer outputs, not built yet
+  assign o_replay = 1'b0;
+  assign o_replay_limit = 1'b0;
+  assign o_time_sent = 1'b0;
+  assign o_time_stamp = '0;
+
+  // the replay timer and time transfer inputs wait for those features
+  /* verilator lint_off UNUSEDSIGNAL */
+  logic unused_inputs;
+  assign unused_inputs = ^{TIME_EN, i_time, i_time_req, i_time_msg, i_peer_nak, i_replay_timeout, i_replay_limit};
+  /* verilator lint_on UNUSEDSIGNAL */
+
+`ifndef SYNTHESIS
+  logic [2:0] debt_after_data;
+  assign debt_after_data = {1'b0, debt_r} + {1'b0, tx_pieces};
+
+  beats_back_to_back :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      start |=> o_phy_tx_valid ##1 o_phy_tx_valid);
+  no_start_in_beat1 :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) beat1_r |-> !start);
+  data_pieces_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_data |-> tx_pieces != '0);
+  debt_after_data_flit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_data |-> debt_after_data <= 3'd3);
+  debt_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r <= 2'd1);
+  data_only_active :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_data |-> link_active && i_tx_enable);
+  valid_low_in_reset :
+  assert property (@(posedge i_clk) !i_rst_n |-> !o_phy_tx_valid && !o_grant_ready && !o_rd_push);
+`endif
 
 endmodule

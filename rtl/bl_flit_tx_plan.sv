@@ -1,0 +1,375 @@
+module bl_flit_tx_plan #(
+  parameter int unsigned FLITS = 4,
+  parameter int unsigned DRAIN_CYCLES = 4,
+  localparam int unsigned BUF_WIDTH = 2,
+  localparam int unsigned OFFSET_WIDTH = 6
+) (
+  input logic i_clk,
+  input logic i_rst_n,
+  input logic i_flush,
+
+  input  logic                                           i_grant_valid,
+  output logic                                           o_grant_ready,
+  output logic                                           o_grant_tunnel_ok,
+  input  logic [                                    4:0] i_grant_channel,
+  input  logic [              bl_pkg::SEG_LEN_WIDTH-1:0] i_grant_len,
+  input  logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_grant_word,
+  input  logic                                           i_grant_discard,
+
+  output logic                                           o_rd_push,
+  output logic [       $clog2(bl_pkg::MAX_CHANNELS)-1:0] o_rd_push_channel,
+  output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_rd_push_word,
+  output logic [              bl_pkg::SEG_LEN_WIDTH-1:0] o_rd_push_len,
+  output logic                                           o_rd_push_discard,
+  output logic [               bl_pkg::RD_TAG_WIDTH-1:0] o_rd_push_tag,
+  input  logic                                           i_rd_push_ready,
+  input  logic                                           i_rd_idle,
+
+  output logic                                      o_drain,
+  output logic                                      o_hdr_write,
+  output logic                                      o_hdr_tunnel,
+  output logic [   BUF_WIDTH-1:0]                   o_hdr_buf,
+  output logic [OFFSET_WIDTH-1:0]                   o_hdr_offset,
+  input  logic [       FLITS-1:0][OFFSET_WIDTH-1:0] i_ret_bytes,
+
+  input  logic [             1:0] i_debt,
+  input  logic                    i_tx_busy,
+  input  logic                    i_tx_release,
+  output logic                    o_tx_ready,
+  output logic [   BUF_WIDTH-1:0] o_tx_buf,
+  output logic [             1:0] o_tx_pieces,
+  output logic [OFFSET_WIDTH-1:0] o_tx_end,
+  output logic                    o_tx_pad,
+  output logic                    o_idle
+);
+
+  import bl_pkg::*;
+
+  localparam int unsigned PAYLOAD = FLIT_PAYLOAD_BYTES;
+  localparam int unsigned FILL_WIDTH = OFFSET_WIDTH + 1;
+  localparam int unsigned DRAIN_WIDTH = $clog2(DRAIN_CYCLES + 1);
+  localparam logic [BUF_WIDTH-1:0] LAST_BUF = BUF_WIDTH'(FLITS - 1);
+
+  // flit buffer state
+  logic [FLITS-1:0] used_r;
+  logic [FLITS-1:0] used_nxt;
+  logic [FLITS-1:0] closed_r;
+  logic [FLITS-1:0] closed_nxt;
+  logic [FLITS-1:0][OFFSET_WIDTH-1:0] pend_r;
+  logic [FLITS-1:0][OFFSET_WIDTH-1:0] pend_nxt;
+  logic [FLITS-1:0][1:0] pieces_r;
+  logic [FLITS-1:0][1:0] pieces_nxt;
+  logic [FLITS-1:0][OFFSET_WIDTH-1:0] end_r;
+  logic [FLITS-1:0][OFFSET_WIDTH-1:0] end_nxt;
+  logic [FLITS-1:0] pad_r;
+  logic [FLITS-1:0] pad_nxt;
+
+  // open flit
+  logic open_r;
+  logic open_nxt;
+  logic [BUF_WIDTH-1:0] cur_r;
+  logic [BUF_WIDTH-1:0] cur_nxt;
+  logic [OFFSET_WIDTH-1:0] fill_r;
+  logic [OFFSET_WIDTH-1:0] fill_nxt;
+  logic [1:0] open_pieces_r;
+  logic [1:0] open_pieces_nxt;
+  logic tunnel_r;
+  logic tunnel_nxt;
+  logic [BUF_WIDTH-1:0] tx_ptr_r;
+  logic [BUF_WIDTH-1:0] tx_ptr_nxt;
+
+  // drain after flush
+  logic drain_r;
+  logic drain_nxt;
+  logic [DRAIN_WIDTH-1:0] drain_count_r;
+  logic [DRAIN_WIDTH-1:0] drain_count_nxt;
+
+  function automatic logic [BUF_WIDTH-1:0] next_buf(input logic [BUF_WIDTH-1:0] index);
+    return (index == LAST_BUF) ? '0 : index + 1'b1;
+  endfunction
+
+  function automatic logic [1:0] debt_after(input logic [1:0] debt, input logic [1:0] pieces);
+    logic [2:0] sum;
+    sum = {1'b0, debt} + {1'b0, pieces};
+    return (sum > 3'd2) ? 2'(sum - 3'd2) : 2'd0;
+  endfunction
+
+  // debt ahead of the open flit, as if every closed flit went back to back
+  logic [1:0] debt_before;
+  always_comb begin
+    logic [BUF_WIDTH-1:0] index;
+    debt_before = i_debt;
+    index = tx_ptr_r;
+    for (int i = 0; i < FLITS; i++) begin
+      if (used_r[index] && closed_r[index] && !(i == 0 && i_tx_busy)) begin
+        debt_before = debt_after(debt_before, pieces_r[index]);
+      end
+      index = next_buf(index);
+    end
+  end
+
+  // grant fit
+  logic [SEG_LEN_WIDTH-1:0] grant_len;
+  logic grant_tunnel;
+  logic [OFFSET_WIDTH-1:0] base_fill;
+  logic [1:0] base_pieces;
+  logic [FILL_WIDTH-1:0] data_start;
+  logic [FILL_WIDTH-1:0] data_end;
+  logic straddle;
+  logic piece_ok;
+  logic room_ok;
+  logic next_ok;
+  logic fits;
+  logic push_needed;
+  logic take;
+  logic take_stream;
+  logic close_open;
+
+  assign grant_len = i_grant_len;
+  assign grant_tunnel = (i_grant_channel == CH_TUNNEL_REQ) || (i_grant_channel == CH_TUNNEL_RSP);
+  assign base_fill = open_r ? fill_r : '0;
+  assign base_pieces = open_r ? open_pieces_r : '0;
+  assign data_start = FILL_WIDTH'(base_fill) + FILL_WIDTH'(SEG_HDR_BYTES);
+  assign data_end = data_start + FILL_WIDTH'(grant_len);
+  assign straddle = data_end > FILL_WIDTH'(PAYLOAD);
+  assign piece_ok = (base_pieces < 2'(MAX_PIECES_PER_FLIT))
+      && ({1'b0, debt_before} + {1'b0, base_pieces} <= 3'd2);
+  // a buffer sending its beat 1 can be planned into in the same cycle
+  logic [FLITS-1:0] buf_free;
+  always_comb begin
+    for (int f = 0; f < FLITS; f++) begin
+      buf_free[f] = !used_r[f] || (i_tx_release && tx_ptr_r == BUF_WIDTH'(f));
+    end
+  end
+
+  assign room_ok = open_r || buf_free[cur_r];
+  assign next_ok = buf_free[next_buf(cur_r)];
+  assign push_needed = (grant_len != '0) && (i_grant_discard || !grant_tunnel);
+
+  always_comb begin
+    fits = room_ok && piece_ok;
+    if (grant_tunnel) begin
+      fits = fits && !(open_r && tunnel_r) && !straddle;
+    end else if (straddle) begin
+      fits = fits && next_ok;
+    end
+  end
+
+  // discards skip the drain because they return no data
+  assign o_grant_ready = i_rst_n && (!push_needed || i_rd_push_ready)
+      && (i_grant_discard || (!drain_r && fits));
+  assign take = i_grant_valid && o_grant_ready;
+  assign take_stream = take && !i_grant_discard;
+  assign o_grant_tunnel_ok = !(open_r && tunnel_r) && !drain_r;
+
+  // a partly filled flit is closed as soon as it is the oldest and nothing joins it this cycle,
+  // or when the waiting grant cannot join it for its piece count, debt or tunnel rule
+  always_comb begin
+    close_open = 1'b0;
+    if (open_r && !take_stream) begin
+      if (cur_r == tx_ptr_r) begin
+        close_open = 1'b1;
+      end
+      if (i_grant_valid && !i_grant_discard && !drain_r) begin
+        if (!piece_ok || (grant_tunnel && (tunnel_r || straddle))) begin
+          close_open = 1'b1;
+        end
+      end
+    end
+  end
+
+  // read-window push
+  assign o_rd_push = take && push_needed;
+  assign o_rd_push_channel = i_grant_channel[$clog2(MAX_CHANNELS)-1:0];
+  assign o_rd_push_word = i_grant_word;
+  assign o_rd_push_len = grant_len;
+  assign o_rd_push_discard = i_grant_discard;
+  assign o_rd_push_tag = {cur_r, data_start[OFFSET_WIDTH-1:0]};
+
+  // segment header write
+  assign o_hdr_write = take_stream;
+  assign o_hdr_tunnel = grant_tunnel;
+  assign o_hdr_buf = cur_r;
+  assign o_hdr_offset = base_fill;
+
+  // planning step
+  logic [OFFSET_WIDTH-1:0] bytes_here;
+  logic [OFFSET_WIDTH-1:0] bytes_next;
+  logic [FILL_WIDTH-1:0] carry_fill;
+  logic [1:0] new_pieces;
+  logic more_ok;
+
+  always_comb begin
+    if (straddle) begin
+      bytes_here = OFFSET_WIDTH'(FILL_WIDTH'(PAYLOAD) - data_start);
+    end else begin
+      bytes_here = grant_len;
+    end
+    bytes_next = grant_len - bytes_here;
+    carry_fill = data_end - FILL_WIDTH'(PAYLOAD);
+    new_pieces = base_pieces + 1'b1;
+    more_ok = (new_pieces < 2'(MAX_PIECES_PER_FLIT))
+        && ({1'b0, debt_before} + {1'b0, new_pieces} <= 3'd2);
+  end
+
+  always_comb begin
+    used_nxt = used_r;
+    closed_nxt = closed_r;
+    pieces_nxt = pieces_r;
+    end_nxt = end_r;
+    pad_nxt = pad_r;
+    open_nxt = open_r;
+    cur_nxt = cur_r;
+    fill_nxt = fill_r;
+    open_pieces_nxt = open_pieces_r;
+    tunnel_nxt = tunnel_r;
+    tx_ptr_nxt = tx_ptr_r;
+
+    // returned bytes
+    for (int f = 0; f < FLITS; f++) begin
+      pend_nxt[f] = pend_r[f] - i_ret_bytes[f];
+    end
+
+    if (i_tx_release && used_r[tx_ptr_r] && closed_r[tx_ptr_r]) begin
+      used_nxt[tx_ptr_r] = 1'b0;
+      closed_nxt[tx_ptr_r] = 1'b0;
+      tx_ptr_nxt = next_buf(tx_ptr_r);
+    end
+
+    if (close_open) begin
+      closed_nxt[cur_r] = 1'b1;
+      pieces_nxt[cur_r] = open_pieces_r;
+      end_nxt[cur_r] = fill_r;
+      pad_nxt[cur_r] = 1'b1;
+      open_nxt = 1'b0;
+      cur_nxt = next_buf(cur_r);
+    end
+
+    if (take_stream) begin
+      used_nxt[cur_r] = 1'b1;
+      pend_nxt[cur_r] = pend_nxt[cur_r] + (grant_tunnel ? '0 : bytes_here);
+      if (straddle) begin
+        closed_nxt[cur_r] = 1'b1;
+        pieces_nxt[cur_r] = new_pieces;
+        end_nxt[cur_r] = OFFSET_WIDTH'(PAYLOAD);
+        pad_nxt[cur_r] = 1'b0;
+        used_nxt[next_buf(cur_r)] = 1'b1;
+        pend_nxt[next_buf(cur_r)] = pend_nxt[next_buf(cur_r)] + bytes_next;
+        cur_nxt = next_buf(cur_r);
+        fill_nxt = carry_fill[OFFSET_WIDTH-1:0];
+        open_pieces_nxt = 2'd1;
+        tunnel_nxt = 1'b0;
+        open_nxt = 1'b1;
+        // the carried data can fill the next flit on its own
+        if (carry_fill > FILL_WIDTH'(SEG_HDR_LAST_OFFSET)) begin
+          closed_nxt[next_buf(cur_r)] = 1'b1;
+          pieces_nxt[next_buf(cur_r)] = 2'd1;
+          end_nxt[next_buf(cur_r)] = carry_fill[OFFSET_WIDTH-1:0];
+          pad_nxt[next_buf(cur_r)] = 1'b0;
+          open_nxt = 1'b0;
+          cur_nxt = next_buf(next_buf(cur_r));
+        end
+      end else if (data_end > FILL_WIDTH'(SEG_HDR_LAST_OFFSET) || !more_ok) begin
+        closed_nxt[cur_r] = 1'b1;
+        pieces_nxt[cur_r] = new_pieces;
+        end_nxt[cur_r] = data_end[OFFSET_WIDTH-1:0];
+        pad_nxt[cur_r] = data_end <= FILL_WIDTH'(SEG_HDR_LAST_OFFSET);
+        open_nxt = 1'b0;
+        cur_nxt = next_buf(cur_r);
+      end else begin
+        fill_nxt = data_end[OFFSET_WIDTH-1:0];
+        open_pieces_nxt = new_pieces;
+        tunnel_nxt = (open_r && tunnel_r) || grant_tunnel;
+        open_nxt = 1'b1;
+      end
+    end
+  end
+
+  // returns of reads pushed before a flush are dropped until the window has been idle
+  always_comb begin
+    drain_nxt = drain_r;
+    drain_count_nxt = drain_count_r;
+    if (drain_r) begin
+      if (!i_rd_idle) begin
+        drain_count_nxt = '0;
+      end else if (drain_count_r == DRAIN_WIDTH'(DRAIN_CYCLES - 1)) begin
+        drain_nxt = 1'b0;
+      end else begin
+        drain_count_nxt = drain_count_r + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      used_r <= '0;
+      closed_r <= '0;
+      pend_r <= '0;
+      pieces_r <= '0;
+      end_r <= '0;
+      pad_r <= '0;
+      open_r <= 1'b0;
+      cur_r <= '0;
+      fill_r <= '0;
+      open_pieces_r <= '0;
+      tunnel_r <= 1'b0;
+      tx_ptr_r <= '0;
+      drain_r <= 1'b1;
+      drain_count_r <= '0;
+    end else begin
+      used_r <= used_nxt;
+      closed_r <= closed_nxt;
+      pend_r <= pend_nxt;
+      pieces_r <= pieces_nxt;
+      end_r <= end_nxt;
+      pad_r <= pad_nxt;
+      open_r <= open_nxt;
+      cur_r <= cur_nxt;
+      fill_r <= fill_nxt;
+      open_pieces_r <= open_pieces_nxt;
+      tunnel_r <= tunnel_nxt;
+      tx_ptr_r <= tx_ptr_nxt;
+      drain_r <= drain_nxt;
+      drain_count_r <= drain_count_nxt;
+    end
+  end
+
+  // oldest flit to the transmitter
+  assign o_tx_buf = tx_ptr_r;
+  assign o_tx_ready = used_r[tx_ptr_r] && closed_r[tx_ptr_r] && (pend_r[tx_ptr_r] == '0) && !i_tx_busy;
+  assign o_tx_pieces = pieces_r[tx_ptr_r];
+  assign o_tx_end = end_r[tx_ptr_r];
+  assign o_tx_pad = pad_r[tx_ptr_r];
+  assign o_drain = drain_r;
+  assign o_idle = (used_r == '0) && !drain_r;
+
+`ifndef SYNTHESIS
+  logic [FLITS-1:0] pend_over;
+  always_comb begin
+    for (int f = 0; f < FLITS; f++) begin
+      pend_over[f] = pend_r[f] > OFFSET_WIDTH'(PAYLOAD);
+    end
+  end
+
+  push_only_when_ready :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_push |-> i_rd_push_ready);
+  header_offset_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_write |-> o_hdr_offset <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET));
+  pieces_limit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r |-> open_pieces_r != 2'd0 && fill_r <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET));
+  pending_bytes_bounded :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_over == '0);
+  release_only_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_tx_release && !drain_r |-> used_r[tx_ptr_r] && closed_r[tx_ptr_r]);
+  open_flit_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      open_r |-> used_r[cur_r] && !closed_r[cur_r]);
+  grant_length_legal :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_grant_valid |-> i_grant_len <= SEG_LEN_WIDTH'(SEG_MAX_BYTES));
+`endif
+
+endmodule
