@@ -120,6 +120,8 @@ Everything is synchronous to the rising edge of ``i_clk`` (400 MHz).
      - out
      - 1, 256
      - transmit beat. There is no ready. Byte ``k`` is bits ``8k+7:8k``.
+       Valid falls within two cycles of a fall of ``i_phy_train_done``, and
+       the PHY drops the beats of those cycles.
    * - ``i_phy_rx_valid``, ``i_phy_rx_data``
      - in
      - 1, 256

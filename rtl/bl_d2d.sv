@@ -104,6 +104,25 @@ module bl_d2d #(
 
   import bl_pkg::*;
 
+
+  // handshake outputs before the reset gate
+  logic [NUM_CHANNELS-1:0] s_axis_tready;
+  logic [NUM_CHANNELS-1:0] m_axis_tvalid;
+  logic apb_pready;
+  logic s_axil_awready;
+  logic s_axil_wready;
+  logic s_axil_bvalid;
+  logic s_axil_arready;
+  logic s_axil_rvalid;
+  logic m_axil_awvalid;
+  logic m_axil_wvalid;
+  logic m_axil_bready;
+  logic m_axil_arvalid;
+  logic m_axil_rready;
+  logic phy_tx_valid;
+  logic phy_train_req;
+  logic phy_lp_req;
+
   // ingress to segment buffer
   logic [NUM_CHANNELS-1:0] wr_req;
   logic [NUM_CHANNELS-1:0][SEGBUF_BANKS-1:0] wr_banks;
@@ -216,8 +235,10 @@ module bl_d2d #(
   time_msg_t time_rx_msg;
   logic [TIME_WIDTH-1:0] time_capture;
 
-  // configuration and status
+  // configuration and status; the tunnel and time fields are read inside bl_tunnel
+  /* verilator lint_off UNUSEDSIGNAL */
   cfg_t cfg;
+  /* verilator lint_on UNUSEDSIGNAL */
   logic retrain_req;
   logic restart_req;
   logic rate_wr;
@@ -261,13 +282,32 @@ module bl_d2d #(
 
   assign o_link_state = link_state;
 
+  // no port takes or offers a transfer while the instance is in reset, which
+  // includes the cycle before the first reset edge, when the flops are not yet reset
+  assign o_s_axis_tready = s_axis_tready & {NUM_CHANNELS{i_rst_n}};
+  assign o_m_axis_tvalid = m_axis_tvalid & {NUM_CHANNELS{i_rst_n}};
+  assign o_apb_pready = apb_pready & i_rst_n;
+  assign o_s_axil_awready = s_axil_awready & i_rst_n;
+  assign o_s_axil_wready = s_axil_wready & i_rst_n;
+  assign o_s_axil_bvalid = s_axil_bvalid & i_rst_n;
+  assign o_s_axil_arready = s_axil_arready & i_rst_n;
+  assign o_s_axil_rvalid = s_axil_rvalid & i_rst_n;
+  assign o_m_axil_awvalid = m_axil_awvalid & i_rst_n;
+  assign o_m_axil_wvalid = m_axil_wvalid & i_rst_n;
+  assign o_m_axil_bready = m_axil_bready & i_rst_n;
+  assign o_m_axil_arvalid = m_axil_arvalid & i_rst_n;
+  assign o_m_axil_rready = m_axil_rready & i_rst_n;
+  assign o_phy_tx_valid = phy_tx_valid & i_rst_n;
+  assign o_phy_train_req = phy_train_req & i_rst_n;
+  assign o_phy_lp_req = phy_lp_req & i_rst_n;
+
   bl_ingress #(
     .NUM_CHANNELS(NUM_CHANNELS)
   ) u_ingress (
     .i_clk          (i_clk),
     .i_rst_n        (i_rst_n),
     .i_s_axis_tvalid(i_s_axis_tvalid),
-    .o_s_axis_tready(o_s_axis_tready),
+    .o_s_axis_tready(s_axis_tready),
     .i_s_axis_tdata (i_s_axis_tdata),
     .i_s_axis_tkeep (i_s_axis_tkeep),
     .i_s_axis_tlast (i_s_axis_tlast),
@@ -419,7 +459,7 @@ module bl_d2d #(
     .i_replay_timeout  (cfg.replay_timeout),
     .i_replay_limit    (cfg.replay_limit),
     .i_ack_refresh     (cfg.ack_refresh),
-    .o_phy_tx_valid    (o_phy_tx_valid),
+    .o_phy_tx_valid    (phy_tx_valid),
     .o_phy_tx_data     (o_phy_tx_data)
   );
 
@@ -474,7 +514,7 @@ module bl_d2d #(
     .i_piece_last   (piece_last),
     .i_piece_data   (piece_data),
     .i_piece_mask   (piece_mask),
-    .o_m_axis_tvalid(o_m_axis_tvalid),
+    .o_m_axis_tvalid(m_axis_tvalid),
     .i_m_axis_tready(i_m_axis_tready),
     .o_m_axis_tdata (o_m_axis_tdata),
     .o_m_axis_tkeep (o_m_axis_tkeep),
@@ -492,9 +532,9 @@ module bl_d2d #(
   ) u_link (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
-    .o_phy_train_req  (o_phy_train_req),
+    .o_phy_train_req  (phy_train_req),
     .i_phy_train_done (i_phy_train_done),
-    .o_phy_lp_req     (o_phy_lp_req),
+    .o_phy_lp_req     (phy_lp_req),
     .i_phy_lp_ack     (i_phy_lp_ack),
     .i_retrain_req    (retrain_req),
     .i_restart_req    (restart_req),
@@ -542,45 +582,45 @@ module bl_d2d #(
     .i_apb_pwdata       (i_apb_pwdata),
     .i_apb_pstrb        (i_apb_pstrb),
     .i_apb_pprot        (i_apb_pprot),
-    .o_apb_pready       (o_apb_pready),
+    .o_apb_pready       (apb_pready),
     .o_apb_prdata       (o_apb_prdata),
     .o_apb_pslverr      (o_apb_pslverr),
     .i_s_axil_awvalid   (i_s_axil_awvalid),
-    .o_s_axil_awready   (o_s_axil_awready),
+    .o_s_axil_awready   (s_axil_awready),
     .i_s_axil_awaddr    (i_s_axil_awaddr),
     .i_s_axil_awprot    (i_s_axil_awprot),
     .i_s_axil_wvalid    (i_s_axil_wvalid),
-    .o_s_axil_wready    (o_s_axil_wready),
+    .o_s_axil_wready    (s_axil_wready),
     .i_s_axil_wdata     (i_s_axil_wdata),
     .i_s_axil_wstrb     (i_s_axil_wstrb),
-    .o_s_axil_bvalid    (o_s_axil_bvalid),
+    .o_s_axil_bvalid    (s_axil_bvalid),
     .i_s_axil_bready    (i_s_axil_bready),
     .o_s_axil_bresp     (o_s_axil_bresp),
     .i_s_axil_arvalid   (i_s_axil_arvalid),
-    .o_s_axil_arready   (o_s_axil_arready),
+    .o_s_axil_arready   (s_axil_arready),
     .i_s_axil_araddr    (i_s_axil_araddr),
     .i_s_axil_arprot    (i_s_axil_arprot),
-    .o_s_axil_rvalid    (o_s_axil_rvalid),
+    .o_s_axil_rvalid    (s_axil_rvalid),
     .i_s_axil_rready    (i_s_axil_rready),
     .o_s_axil_rdata     (o_s_axil_rdata),
     .o_s_axil_rresp     (o_s_axil_rresp),
-    .o_m_axil_awvalid   (o_m_axil_awvalid),
+    .o_m_axil_awvalid   (m_axil_awvalid),
     .i_m_axil_awready   (i_m_axil_awready),
     .o_m_axil_awaddr    (o_m_axil_awaddr),
     .o_m_axil_awprot    (o_m_axil_awprot),
-    .o_m_axil_wvalid    (o_m_axil_wvalid),
+    .o_m_axil_wvalid    (m_axil_wvalid),
     .i_m_axil_wready    (i_m_axil_wready),
     .o_m_axil_wdata     (o_m_axil_wdata),
     .o_m_axil_wstrb     (o_m_axil_wstrb),
     .i_m_axil_bvalid    (i_m_axil_bvalid),
-    .o_m_axil_bready    (o_m_axil_bready),
+    .o_m_axil_bready    (m_axil_bready),
     .i_m_axil_bresp     (i_m_axil_bresp),
-    .o_m_axil_arvalid   (o_m_axil_arvalid),
+    .o_m_axil_arvalid   (m_axil_arvalid),
     .i_m_axil_arready   (i_m_axil_arready),
     .o_m_axil_araddr    (o_m_axil_araddr),
     .o_m_axil_arprot    (o_m_axil_arprot),
     .i_m_axil_rvalid    (i_m_axil_rvalid),
-    .o_m_axil_rready    (o_m_axil_rready),
+    .o_m_axil_rready    (m_axil_rready),
     .i_m_axil_rdata     (i_m_axil_rdata),
     .i_m_axil_rresp     (i_m_axil_rresp),
     .o_tun_req_valid    (tun_req_valid),

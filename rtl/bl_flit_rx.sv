@@ -351,6 +351,7 @@ module bl_flit_rx #(
     o_init_msg = '0;
     o_init_msg.fresh = msg_r[0];
     o_init_msg.seen = msg_r[1];
+    o_init_msg.active = msg_r[5];
     o_init_msg.limits.tunnel_en = msg_r[2];
     o_init_msg.limits.time_en = msg_r[3];
     o_init_msg.limits.lp_en = msg_r[4];
@@ -380,10 +381,6 @@ module bl_flit_rx #(
   assign o_proto_error = proto_error_r;
 
 `ifndef SYNTHESIS
-  a_beats_back_to_back :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    aligned_r && beat1_due_r && i_rx_enable |-> i_phy_rx_valid)
-  else $error("bl_flit_rx: beat 1 missing after alignment");
 
   a_one_check_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(

@@ -171,6 +171,7 @@ module bl_flit_tx #(
     .FLITS(FLITS)
   ) u_asm (
     .i_clk       (i_clk),
+    .i_rst_n     (i_rst_n),
     .i_drain     (drain),
     .i_rd_valid  (i_rd_valid),
     .i_rd_data   (i_rd_data),
@@ -266,7 +267,8 @@ module bl_flit_tx #(
       init_payload[INIT_CREDIT_BYTE+n] = i_local_credit[n];
     end
     init_payload[0] = {
-      3'b000,
+      2'b00,
+      link_active,
       i_local_limits.lp_en,
       i_local_limits.time_en,
       i_local_limits.tunnel_en,
@@ -460,8 +462,6 @@ module bl_flit_tx #(
   data_only_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send_data |-> link_active && i_tx_enable);
-  valid_low_in_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_phy_tx_valid && !o_grant_ready && !o_rd_push);
 `endif
 
 endmodule

@@ -6,6 +6,7 @@ module bl_flit_tx_asm #(
   localparam int unsigned HDR_LANE_BYTES = bl_pkg::SEG_HDR_BYTES + bl_pkg::TUNNEL_SEG_BYTES
 ) (
   input logic i_clk,
+  input logic i_rst_n,
   input logic i_drain,
 
   input  logic [bl_pkg::SEGBUF_BANKS-1:0]                           i_rd_valid,
@@ -238,10 +239,10 @@ module bl_flit_tx_asm #(
   end
 
   one_writer_per_byte :
-  assert property (@(posedge i_clk) byte_writers_over == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) byte_writers_over == '0);
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
     return_bytes_legal :
-    assert property (@(posedge i_clk)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
         i_rd_valid[l] |-> i_rd_bytes[l] != '0 && i_rd_bytes[l] <= 4'(SLOT_BYTES));
   end
 `endif

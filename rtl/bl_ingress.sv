@@ -176,9 +176,6 @@ module bl_ingress #(
     end
   end
 
-  a_tready_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> o_s_axis_tready == '0);
-
   a_grant_has_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_wr_grant & ~o_wr_req) == '0);
 

@@ -49,9 +49,7 @@ module bl_link #(
 
   import bl_pkg::*;
 
-  // one answer per window keeps two active sides from answering each other forever
-  localparam int unsigned ANSWER_HOLDOFF = 2 * INIT_PERIOD;
-  localparam int unsigned TIMER_WIDTH = $clog2(ANSWER_HOLDOFF);
+  localparam int unsigned TIMER_WIDTH = $clog2(INIT_PERIOD);
   localparam int unsigned RETRAIN_CYCLES = 16;
   localparam int unsigned POOL_WIDTH = 8;
   localparam logic [3:0] TUNNEL_DEPTH = TUNNEL_EN ? 4'(TUNNEL_FIFO_DEPTH) : 4'd0;
@@ -165,7 +163,9 @@ module bl_link #(
               fresh_nxt  = 1'b0;
               latch_peer = fresh_r;
               resume_nxt = !(fresh_r && i_init_msg.fresh);
-            end else begin
+            end else if (!i_init_msg.active) begin
+              // INITs from an active side are never answered, so two active
+              // sides cannot keep answering each other
               answer = 1'b1;
             end
           end
@@ -218,15 +218,10 @@ module bl_link #(
         timer_nxt = timer_r - 1'b1;
       end
     end else if (state_nxt == LINK_ACTIVE) begin
-      if (state_r != LINK_ACTIVE) begin
-        init_req_nxt = send_now && !init_pending_nxt;
-        timer_nxt = init_req_nxt ? TIMER_WIDTH'(ANSWER_HOLDOFF - 1) : '0;
-      end else if (answer && timer_r == '0 && !init_pending_nxt) begin
-        init_req_nxt = 1'b1;
-        timer_nxt = TIMER_WIDTH'(ANSWER_HOLDOFF - 1);
-      end else if (timer_r != '0) begin
-        timer_nxt = timer_r - 1'b1;
-      end
+      // one INIT with active set on arrival, and one answer per INIT from a side
+      // that is not active yet
+      init_req_nxt = (state_r != LINK_ACTIVE || answer) && !init_pending_nxt;
+      timer_nxt = '0;
     end else if (state_nxt == LINK_RETRAIN) begin
       init_pending_nxt = 1'b0;
       if (state_r != LINK_RETRAIN) begin
@@ -423,9 +418,6 @@ module bl_link #(
   ) == LINK_RETRAIN && state_r == LINK_TRAIN))
   else $error("bl_link: illegal transition %0d to %0d", $past(state_r), state_r);
 
-  a_train_req_reset :
-  assert property (@(posedge i_clk) !i_rst_n |-> !o_phy_train_req)
-  else $error("bl_link: train request during reset");
 `endif
 
 endmodule

@@ -146,6 +146,7 @@ package bl_pkg;
     credit_vec_t credit;
     limits_t limits;
     logic [WIRE_SEQ_WIDTH-1:0] expected_seq;
+    logic active;
     logic seen;
     logic fresh;
   } init_msg_t;

@@ -44,8 +44,18 @@ module bl_ram_1r1w #(
 `endif
 
 `ifndef SYNTHESIS
+  // the wrapper has no reset, so the check starts after the first clock edge,
+  // when the enables of a unit held in reset are known
+  logic checks_on;
+
+  initial checks_on = 1'b0;
+
+  always @(posedge i_clk) begin
+    checks_on <= 1'b1;
+  end
+
   // a real two-port array does not define read data on a row being written
-  a_no_rw_collision: assert property (@(posedge i_clk)
+  a_no_rw_collision: assert property (@(posedge i_clk) disable iff (!checks_on)
     !(i_rd_en && i_wr_en && i_rd_addr == i_wr_addr))
   else $error("bl_ram_1r1w: read and write of row %0d in one cycle", i_rd_addr);
 `endif

@@ -37,85 +37,126 @@ module bl_segbuf_rd_alloc #(
   localparam int unsigned INDEX_WIDTH = 3;
 
   // window entries
-  logic [      ENTRIES-1:0]                    valid_r;
-  logic [      ENTRIES-1:0]                    valid_nxt;
-  logic [      ENTRIES-1:0]                    discard_r;
-  logic [      ENTRIES-1:0][CHANNEL_WIDTH-1:0] channel_r;
-  logic [      ENTRIES-1:0][   WORD_WIDTH-1:0] word_r;
-  logic [      ENTRIES-1:0][  INDEX_WIDTH-1:0] index_r;
-  logic [      ENTRIES-1:0][SEG_LEN_WIDTH-1:0] last_byte_r;
-  logic [      ENTRIES-1:0][ RD_TAG_WIDTH-1:0] tag_r;
-  logic [      ENTRIES-1:0][      ENTRIES-1:0] after_r;
-  logic [      ENTRIES-1:0][      ENTRIES-1:0] after_nxt;
-  logic                                        push_ready_r;
-  logic [  ENTRY_WIDTH-1:0]                    priority_r;
+  logic [      ENTRIES-1:0]                                      valid_r;
+  logic [      ENTRIES-1:0]                                      valid_nxt;
+  logic [      ENTRIES-1:0]                                      discard_r;
+  logic [      ENTRIES-1:0][CHANNEL_WIDTH-1:0]                   channel_r;
+  logic [      ENTRIES-1:0][   WORD_WIDTH-1:0]                   word_r;
+  logic [      ENTRIES-1:0][  INDEX_WIDTH-1:0]                   index_r;
+  logic [      ENTRIES-1:0][SEG_LEN_WIDTH-1:0]                   last_byte_r;
+  logic [      ENTRIES-1:0][ RD_TAG_WIDTH-1:0]                   tag_r;
+  logic [      ENTRIES-1:0][      ENTRIES-1:0]                   after_r;
+  logic [      ENTRIES-1:0][      ENTRIES-1:0]                   after_nxt;
+  logic                                                          push_ready_r;
+  logic [  ENTRY_WIDTH-1:0]                                      priority_r;
 
-  logic [      ENTRIES-1:0]                    ready;
-  logic [      ENTRIES-1:0]                    waiting;
-  logic [      ENTRIES-1:0]                    granted;
-  logic [      ENTRIES-1:0]                    last_word;
-  logic [      ENTRIES-1:0]                    done;
-  logic [      ENTRIES-1:0][   BANK_WIDTH-1:0] bank;
-  logic [      ENTRIES-1:0][  INDEX_WIDTH-1:0] step;
-  logic [ SEGBUF_BANKS-1:0][      ENTRIES-1:0] bank_win;
+  logic [      ENTRIES-1:0]                                      ready;
+  logic [      ENTRIES-1:0]                                      waiting;
+  logic [      ENTRIES-1:0]                                      granted;
+  logic [      ENTRIES-1:0]                                      done;
+  logic [      ENTRIES-1:0][   BANK_WIDTH-1:0]                   bank;
+  logic [      ENTRIES-1:0][  INDEX_WIDTH-1:0]                   last_index;
+  logic [      ENTRIES-1:0][  INDEX_WIDTH-1:0]                   last_offset;
+  logic [      ENTRIES-1:0]                                      last_near;
+  logic [      ENTRIES-1:0][   BANK_WIDTH-1:0]                   last_bank;
+  logic [      ENTRIES-1:0][  INDEX_WIDTH-1:0]                   words;
+  logic [      ENTRIES-1:0][  INDEX_WIDTH-1:0]                   step;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0]                   need;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0]                   claim;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][SEGBUF_BANKS-1:0] span;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][  BANK_WIDTH-1:0] offset;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][ INDEX_WIDTH-1:0] index_at;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][  WORD_WIDTH-1:0] word_at;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] row_at;
+  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][             3:0] bytes_at;
+  logic [ SEGBUF_BANKS-1:0][      ENTRIES-1:0]                   bank_win;
 
-  logic                                        push_accept;
-  logic [  ENTRY_WIDTH-1:0]                    push_slot;
-  logic [CHANNEL_WIDTH-1:0]                    push_channel;
-  logic [      ENTRIES-1:0]                    push_after;
+  logic                                                          push_accept;
+  logic [  ENTRY_WIDTH-1:0]                                      push_slot;
+  logic [CHANNEL_WIDTH-1:0]                                      push_channel;
+  logic [      ENTRIES-1:0]                                      push_after;
 
-  logic [ NUM_CHANNELS-1:0][   HEAD_WIDTH-1:0] head_r;
-  logic [ NUM_CHANNELS-1:0][  INDEX_WIDTH-1:0] head_step;
+  logic [ NUM_CHANNELS-1:0][   HEAD_WIDTH-1:0]                   head_r;
+  logic [ NUM_CHANNELS-1:0][  INDEX_WIDTH-1:0]                   head_step;
 
-  logic [ SEGBUF_BANKS-1:0]                    rd_valid_r;
-  logic [ SEGBUF_BANKS-1:0][ RD_TAG_WIDTH-1:0] rd_tag_r;
-  logic [ SEGBUF_BANKS-1:0][  INDEX_WIDTH-1:0] rd_word_r;
-  logic [ SEGBUF_BANKS-1:0][              3:0] rd_bytes_r;
-  logic [ SEGBUF_BANKS-1:0][ RD_TAG_WIDTH-1:0] rd_tag_nxt;
-  logic [ SEGBUF_BANKS-1:0][  INDEX_WIDTH-1:0] rd_word_nxt;
-  logic [ SEGBUF_BANKS-1:0][              3:0] rd_bytes_nxt;
-  logic [      ENTRIES-1:0][              3:0] entry_bytes;
+  logic [ SEGBUF_BANKS-1:0]                                      rd_valid_r;
+  logic [ SEGBUF_BANKS-1:0][ RD_TAG_WIDTH-1:0]                   rd_tag_r;
+  logic [ SEGBUF_BANKS-1:0][  INDEX_WIDTH-1:0]                   rd_word_r;
+  logic [ SEGBUF_BANKS-1:0][              3:0]                   rd_bytes_r;
+  logic [ SEGBUF_BANKS-1:0][ RD_TAG_WIDTH-1:0]                   rd_tag_nxt;
+  logic [ SEGBUF_BANKS-1:0][  INDEX_WIDTH-1:0]                   rd_word_nxt;
+  logic [ SEGBUF_BANKS-1:0][              3:0]                   rd_bytes_nxt;
 
   // entry state
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
-      ready[e]     = valid_r[e] && after_r[e] == '0;
-      waiting[e]   = ready[e] && !discard_r[e];
-      bank[e]      = word_r[e][BANK_WIDTH-1:0] + BANK_WIDTH'(channel_r[e]);
-      last_word[e] = index_r[e] == last_byte_r[e][SEG_LEN_WIDTH-1:INDEX_WIDTH];
+      ready[e]       = valid_r[e] && after_r[e] == '0;
+      waiting[e]     = ready[e] && !discard_r[e];
+      bank[e]        = word_r[e][BANK_WIDTH-1:0] + BANK_WIDTH'(channel_r[e]);
+      last_index[e]  = last_byte_r[e][SEG_LEN_WIDTH-1:INDEX_WIDTH];
+      last_offset[e] = last_index[e] - index_r[e];
+      last_near[e]   = last_offset[e] < INDEX_WIDTH'(SEGBUF_BANKS);
+      last_bank[e]   = bank[e] + last_offset[e][BANK_WIDTH-1:0];
     end
   end
 
-  // bank arbiters, priority rotates every cycle
+  // banks of the next words, seen from each bank
   always_comb begin
-    for (int b = 0; b < SEGBUF_BANKS; b++) begin
-      logic seen;
-
-      bank_win[b] = '0;
-      seen        = 1'b0;
-      for (int k = 0; k < ENTRIES; k++) begin
-        logic [ENTRY_WIDTH-1:0] e;
-
-        e = priority_r + ENTRY_WIDTH'(k);
-        if (waiting[e] && bank[e] == BANK_WIDTH'(b) && !seen) begin
-          bank_win[b][e] = 1'b1;
-          seen           = 1'b1;
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int b = 0; b < SEGBUF_BANKS; b++) begin
+        offset[e][b]   = BANK_WIDTH'(b) - bank[e];
+        index_at[e][b] = index_r[e] + INDEX_WIDTH'(offset[e][b]);
+        word_at[e][b]  = word_r[e] + WORD_WIDTH'(offset[e][b]);
+        row_at[e][b]   = {ROW_CHANNEL_WIDTH'(channel_r[e]), word_at[e][b][WORD_WIDTH-1:BANK_WIDTH]};
+        need[e][b]     = waiting[e] && INDEX_WIDTH'(offset[e][b]) <= last_offset[e];
+        if (index_at[e][b] == last_index[e]) begin
+          bytes_at[e][b] = {1'b0, last_byte_r[e][INDEX_WIDTH-1:0]} + 1'b1;
+        end else begin
+          bytes_at[e][b] = 4'd8;
+        end
+        for (int s = 0; s < SEGBUF_BANKS; s++) begin
+          span[e][b][s] = BANK_WIDTH'(BANK_WIDTH'(s) - bank[e]) <= offset[e][b];
         end
       end
     end
   end
 
+  // entries claim banks in rotating priority. An entry takes the banks of its
+  // next words up to the first bank already taken, which keeps its words in
+  // order. The top entry always gets every bank it needs.
   always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      granted[e] = 1'b0;
+    logic [SEGBUF_BANKS-1:0] taken;
+
+    claim = '0;
+    taken = '0;
+    for (int k = 0; k < ENTRIES; k++) begin
+      logic [ENTRY_WIDTH-1:0] e;
+
+      e = priority_r + ENTRY_WIDTH'(k);
       for (int b = 0; b < SEGBUF_BANKS; b++) begin
-        granted[e] = granted[e] | bank_win[b][e];
+        claim[e][b] = need[e][b] && (taken & span[e][b]) == '0;
       end
-      done[e] = (granted[e] && last_word[e]) || (ready[e] && discard_r[e]);
+      taken = taken | claim[e];
+    end
+  end
+
+  always_comb begin
+    for (int b = 0; b < SEGBUF_BANKS; b++) begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        bank_win[b][e] = claim[e][b];
+      end
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      granted[e] = |claim[e];
+      words[e]   = '0;
+      for (int b = 0; b < SEGBUF_BANKS; b++) begin
+        words[e] = words[e] + INDEX_WIDTH'(claim[e][b]);
+      end
+      done[e] = (last_near[e] && claim[e][last_bank[e]]) || (ready[e] && discard_r[e]);
       if (ready[e] && discard_r[e]) begin
-        step[e] = last_byte_r[e][SEG_LEN_WIDTH-1:INDEX_WIDTH] + 1'b1;
+        step[e] = last_index[e] + 1'b1;
       end else begin
-        step[e] = INDEX_WIDTH'(granted[e]);
+        step[e] = words[e];
       end
     end
   end
@@ -171,55 +212,37 @@ module bl_segbuf_rd_alloc #(
         last_byte_r[e] <= i_push_len - 1'b1;
         tag_r[e]       <= i_push_tag;
       end else if (granted[e]) begin
-        word_r[e]  <= word_r[e] + 1'b1;
-        index_r[e] <= index_r[e] + 1'b1;
+        word_r[e]  <= word_r[e] + WORD_WIDTH'(words[e]);
+        index_r[e] <= index_r[e] + words[e];
       end
     end
   end
 
-  // bank reads
+  // bank reads, and word tags aligned with the read data. The word fields are
+  // zero when a bank is idle, which avoids hold muxes.
   always_comb begin
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
       o_bank_rd_en[b]   = |bank_win[b];
       o_bank_rd_addr[b] = '0;
+      rd_tag_nxt[b]     = '0;
+      rd_word_nxt[b]    = '0;
+      rd_bytes_nxt[b]   = '0;
       for (int e = 0; e < ENTRIES; e++) begin
         if (bank_win[b][e]) begin
-          o_bank_rd_addr[b] = o_bank_rd_addr[b]
-              | {ROW_CHANNEL_WIDTH'(channel_r[e]), word_r[e][WORD_WIDTH-1:BANK_WIDTH]};
+          o_bank_rd_addr[b] = o_bank_rd_addr[b] | row_at[e][b];
+          rd_tag_nxt[b]     = rd_tag_nxt[b] | tag_r[e];
+          rd_word_nxt[b]    = rd_word_nxt[b] | index_at[e][b];
+          rd_bytes_nxt[b]   = rd_bytes_nxt[b] | bytes_at[e][b];
         end
       end
     end
   end
 
-  // word tags, aligned with the bank read data
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       rd_valid_r <= '0;
     end else begin
       rd_valid_r <= o_bank_rd_en;
-    end
-  end
-
-  // the word fields are zero when a bank is idle, which avoids hold muxes
-  always_comb begin
-    for (int e = 0; e < ENTRIES; e++) begin
-      if (last_word[e]) begin
-        entry_bytes[e] = {1'b0, last_byte_r[e][INDEX_WIDTH-1:0]} + 1'b1;
-      end else begin
-        entry_bytes[e] = 4'd8;
-      end
-    end
-    for (int b = 0; b < SEGBUF_BANKS; b++) begin
-      rd_tag_nxt[b]   = '0;
-      rd_word_nxt[b]  = '0;
-      rd_bytes_nxt[b] = '0;
-      for (int e = 0; e < ENTRIES; e++) begin
-        if (bank_win[b][e]) begin
-          rd_tag_nxt[b]   = rd_tag_nxt[b] | tag_r[e];
-          rd_word_nxt[b]  = rd_word_nxt[b] | index_r[e];
-          rd_bytes_nxt[b] = rd_bytes_nxt[b] | entry_bytes[e];
-        end
-      end
     end
   end
 
@@ -299,10 +322,22 @@ module bl_segbuf_rd_alloc #(
       waiting[e] && wait_r[e] == 3'd3 |-> granted[e])
     else $error("rd_alloc: entry %0d waited four cycles", e);
 
-    a_grant_bank :
+    a_grant_need :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      granted[e] |-> bank_win[bank[e]][e] && waiting[e])
+      granted[e] |-> claim[e][bank[e]] && (claim[e] & ~need[e]) == '0)
     else $error("rd_alloc: entry %0d granted a bank it does not need", e);
+
+    a_top_full :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      priority_r == ENTRY_WIDTH'(e) |-> claim[e] == need[e])
+    else $error("rd_alloc: top entry %0d short of banks", e);
+
+    for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_run_checks
+      a_grant_run :
+      assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        claim[e][b] |-> (span[e][b] & ~claim[e]) == '0)
+      else $error("rd_alloc: entry %0d skips a word before bank %0d", e, b);
+    end
 
     a_in_order :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -1,2 +1,28 @@
+# top-level testbench: two instances linked through the PHY model
+TOP_BUILD := $(BUILD)/top
+TOP_LIST := dv/tests/top_tests.txt
+TOP_KNOWN := dv/tests/known_issues.txt
+TOP_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assign unique --x-initial unique \
+  --unroll-count 4 -CFLAGS -O1 -j $(JOBS)
+# build options of both instances, for example TOP_GEN="-GTUNNEL_EN=0"
+TOP_GEN ?=
+TESTS ?=
+
+.PHONY: top top-standin
+
 top:
-	@echo "no top-level tests yet"; false
+	@mkdir -p $(TOP_BUILD)
+	@echo "verilator tb_top $(TOP_GEN)"
+	@$(VERILATOR) $(TOP_FLAGS) $(TOP_GEN) -F $(RTL_F) -F dv/tb/files.f --top-module tb_top \
+	  --Mdir $(TOP_BUILD)/obj -o tb_top > $(TOP_BUILD)/build.log 2>&1 \
+	  || (grep -m 20 '%Error' $(TOP_BUILD)/build.log; tail -5 $(TOP_BUILD)/build.log; exit 1)
+	scripts/run_top.sh $(TOP_BUILD)/obj/tb_top $(TOP_LIST) $(TOP_KNOWN) $(TOP_BUILD) "$(TESTS)"
+
+# the same testbench around a behavioural stand-in, to check the testbench without the RTL
+top-standin:
+	@mkdir -p $(TOP_BUILD)/standin
+	@$(VERILATOR) $(TOP_FLAGS) +define+BL_TB_STANDIN rtl/bl_pkg.sv -F dv/tb/files.f --top-module tb_top \
+	  --Mdir $(TOP_BUILD)/standin/obj -o tb_top > $(TOP_BUILD)/standin/build.log 2>&1 \
+	  || (grep -m 20 '%Error' $(TOP_BUILD)/standin/build.log; exit 1)
+	scripts/run_top.sh $(TOP_BUILD)/standin/obj/tb_top dv/tests/cases/standin_tests.txt /dev/null \
+	  $(TOP_BUILD)/standin "$(TESTS)"

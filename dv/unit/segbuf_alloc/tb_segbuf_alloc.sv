@@ -11,6 +11,9 @@ module tb_segbuf_alloc;
   localparam int SYNC_ROUNDS = 40;
   localparam int RUN_CYCLES = 6000;
   localparam int DRAIN_CYCLES = 3000;
+  localparam int SAT_BACKLOG = 48;
+  localparam int SAT_FILL_CYCLES = 2000;
+  localparam int SAT_CYCLES = 2000;
 
   logic                                clk = 1'b0;
   logic                                rst_n;
@@ -148,6 +151,12 @@ module tb_segbuf_alloc;
   int                    busy_cycles;
   int                    busy_grants;
   int                    wr_wait_max;
+  bit                    sat_phase;
+  bit                    sat_hold;
+  bit                    sat_measure;
+  int                    sat_cycles;
+  int                    sat_bytes;
+  int                    burst_count       [       5];
 
   function automatic int words_of(int len);
     return (len + 7) / 8;
@@ -225,12 +234,30 @@ module tb_segbuf_alloc;
   // returned words, region heads and the read bound
   task automatic observe();
     int returned[CHANNELS];
+    int bank_order[BANKS];
 
     for (int c = 0; c < CHANNELS; c++) begin
       returned[c] = 0;
     end
 
-    for (int b = 0; b < BANKS; b++) begin
+    // words of one tag may arrive together in any bank order
+    bank_order = '{0, 1, 2, 3};
+    for (int i = 1; i < BANKS; i++) begin
+      for (int j = i; j > 0; j--) begin
+        if (rd_word[bank_order[j]] < rd_word[bank_order[j-1]]) begin
+          int swap;
+
+          swap              = bank_order[j];
+          bank_order[j]     = bank_order[j-1];
+          bank_order[j-1]   = swap;
+        end
+      end
+    end
+
+    for (int n = 0; n < BANKS; n++) begin
+      int b;
+
+      b = bank_order[n];
       if (rd_valid[b]) begin
         int        c;
         exp_read_t entry;
@@ -273,10 +300,12 @@ module tb_segbuf_alloc;
         if (cycle - read_ready(c) > rd_wait_max) begin
           rd_wait_max = cycle - read_ready(c);
         end
+        if (sat_measure) begin
+          sat_bytes += bytes;
+        end
         words_read++;
         returned[c]++;
-        channel_event[c] = cycle;
-        read_index[c]    = index + 1;
+        read_index[c] = index + 1;
         if (read_index[c] == entry.words) begin
           void'(read_exp[c].pop_front());
           read_index[c] = 0;
@@ -290,8 +319,9 @@ module tb_segbuf_alloc;
 
       delta        = (int'(region_head[c]) - head_seen[c]) & 63;
       head_seen[c] = int'(region_head[c]);
-      if (returned[c] > 1) begin
-        fail($sformatf("channel %0d returned %0d words in one cycle", c, returned[c]));
+      if (returned[c] != 0) begin
+        burst_count[returned[c]]++;
+        channel_event[c] = cycle;
       end
       delta -= returned[c];
       if (delta != 0) begin
@@ -472,16 +502,18 @@ module tb_segbuf_alloc;
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
         if (!op_valid[c] && !op_granted[c] && !seg_closed[c] && traffic_on) begin
-          if (!seg_open[c] && $urandom_range(0, 3) != 0) begin
+          if (sat_phase && !seg_open[c]) begin
+            open_segment(c, SEG_MAX_BYTES);
+          end else if (!seg_open[c] && $urandom_range(0, 3) != 0) begin
             int len;
 
             len = ($urandom_range(0, 15) == 0) ? 0 : $urandom_range(1, SEG_MAX_BYTES);
             open_segment(c, len);
           end
-          if (seg_open[c] && $urandom_range(0, 4) != 0) begin
+          if (seg_open[c] && (sat_phase || $urandom_range(0, 4) != 0)) begin
             int len;
 
-            len = $urandom_range(1, 16);
+            len = sat_phase ? 16 : $urandom_range(1, 16);
             if (len > seg_len[c] - seg_bytes[c]) begin
               len = seg_len[c] - seg_bytes[c];
             end
@@ -587,7 +619,7 @@ module tb_segbuf_alloc;
           entry.word    = expected.word;
           entry.len     = int'(expected.desc.length);
           entry.words   = words_of(entry.len);
-          entry.discard = ($urandom_range(0, 7) == 0);
+          entry.discard = !sat_phase && ($urandom_range(0, 7) == 0);
           tx_queue.push_back(entry);
         end
         break;
@@ -603,7 +635,11 @@ module tb_segbuf_alloc;
     rd_push_len     = 6'($urandom);
     rd_push_discard = 1'($urandom);
     rd_push_tag     = 8'($urandom);
-    if (tx_queue.size() != 0 && rd_push_ready && $urandom_range(0, 4) != 0) begin
+    if (sat_measure && tx_queue.size() != 0) begin
+      sat_cycles++;
+    end
+    if (tx_queue.size() != 0 && rd_push_ready && !sat_hold
+        && (sat_phase || $urandom_range(0, 4) != 0)) begin
       exp_read_t entry;
 
       entry            = tx_queue.pop_front();
@@ -692,6 +728,36 @@ module tb_segbuf_alloc;
     end
   endtask
 
+  // 56-byte segments on every channel, a backlog of reads, then reads
+  // pushed whenever the window has room
+  task automatic saturate();
+    int count;
+
+    do_reset(2);
+    sync_phase = 1'b0;
+    sat_phase  = 1'b1;
+    sat_hold   = 1'b1;
+    traffic_on = 1'b1;
+    count      = 0;
+    while (tx_queue.size() < SAT_BACKLOG) begin
+      step();
+      count++;
+      if (count > SAT_FILL_CYCLES) begin
+        fail("saturation backlog did not build up");
+      end
+    end
+    sat_hold    = 1'b0;
+    sat_measure = 1'b1;
+    count       = 0;
+    while (tx_queue.size() != 0 && count < SAT_CYCLES) begin
+      step();
+      count++;
+    end
+    sat_measure = 1'b0;
+    sat_phase   = 1'b0;
+    drain();
+  endtask
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -716,6 +782,12 @@ module tb_segbuf_alloc;
     rd_wait_max       = 0;
     wr_wait_max       = 0;
     traffic_on        = 1'b0;
+    sat_phase         = 1'b0;
+    sat_hold          = 1'b0;
+    sat_measure       = 1'b0;
+    sat_cycles        = 0;
+    sat_bytes         = 0;
+    burst_count       = '{default: 0};
     reset_model();
     do_reset(4);
 
@@ -730,12 +802,20 @@ module tb_segbuf_alloc;
     sync_grant_cycles = 0;
     run(RUN_CYCLES);
     drain();
+    saturate();
 
     $display("segments %0d, reads %0d, discards %0d, words %0d, write grants %0d", segments_closed,
              reads_done, discards_done, words_read, grants_total);
     $display("%0d grants in %0d cycles with four or more requests", busy_grants, busy_cycles);
     $display("longest write wait %0d cycles, longest read wait %0d cycles", wr_wait_max,
              rd_wait_max);
+    $display("cycles with 1, 2, 3 and 4 words of one tag: %0d %0d %0d %0d", burst_count[1],
+             burst_count[2], burst_count[3], burst_count[4]);
+    $display("saturated read bandwidth %0.2f bytes per cycle (%0d bytes in %0d cycles)",
+             real'(sat_bytes) / real'(sat_cycles), sat_bytes, sat_cycles);
+    if (burst_count[2] == 0 || burst_count[3] == 0 || burst_count[4] == 0) begin
+      $fatal(1, "tb_segbuf_alloc: no several-word reads seen");
+    end
     if (errors == 0 && reads_done > 100 && discards_done > 10) begin
       $display("TEST PASSED");
     end else begin

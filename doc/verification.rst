@@ -1,0 +1,347 @@
+Verification
+============
+
+The top-level testbench ``tb_top`` connects two ``bl_d2d`` instances, die A
+and die B, through a PHY model and drives every port of both from bus
+functional models. Expected values come from one transaction-level reference
+model and one wire monitor, both written from the interface specification.
+The design is never consulted for an expected value.
+
+Testbench
+---------
+
+.. list-table::
+   :header-rows: 1
+
+   * - file
+     - contents
+   * - ``dv/tb/tb_top.sv``
+     - both instances, the BFMs, reset sequencing, the checks of ports in
+       reset and the tests
+   * - ``dv/tb/bl_tb_pkg.sv``
+     - stimulus generation, the reference model ``bl_stream_model``, the wire
+       monitor ``bl_flit_monitor`` and CRC-32
+   * - ``dv/tb/bl_phy_model.sv``
+     - 8 lanes of 32 bits each way with fixed latency, bit flips, training and
+       the low-power handshake
+   * - ``dv/tb/bl_axis_source.sv``, ``dv/tb/bl_axis_sink.sv``
+     - one per stream port, with random gaps and random backpressure
+   * - ``dv/tb/bl_apb_master.sv``
+     - APB4 manager, one access at a time
+   * - ``dv/tb/bl_axil_manager.sv``, ``dv/tb/bl_axil_subordinate.sv``
+     - AXI4-Lite manager on the subordinate port and an always-ready
+       subordinate on the manager port. The subordinate answers a read of
+       address ``a`` with ``a ^ 0x5A5A0000``.
+   * - ``dv/tb/bl_tb_standin.sv``
+     - a behavioural stand-in for ``bl_d2d`` used only to check the testbench
+
+Every run starts from random initial state (``--x-initial unique`` and
+``+verilator+rand+reset+2``) with assertions on. Every random choice comes
+from a per-port xorshift generator seeded from ``+seed``, so a run repeats
+exactly. ``i_time`` is a free-running counter on each die with different
+start values, and ``i_frame_pulse`` stays low unless a test drives it.
+
+Both instances are held in reset for 20 cycles and released in the same
+cycle. Every reset release, at start-up or in a test, is followed by an APB
+read of ``ID`` whose setup phase is the first cycle out of reset, and any
+source with a packet queued offers its first beat in that cycle. At every
+clock edge that samples ``i_rst_n`` low, an assertion requires ``TREADY``,
+egress ``TVALID``, ``PREADY``, every AXI4-Lite ready and valid output,
+``o_phy_tx_valid``, ``o_phy_train_req`` and ``o_phy_lp_req`` of that die to
+be low.
+
+PHY model
+~~~~~~~~~
+
+A beat that is on ``o_phy_tx_data`` at one clock edge is sampled by the other
+die ``L`` edges later. ``L`` is 8 in each direction and is set by
+``+phy_latency_ab=`` and ``+phy_latency_ba=`` (1 to 64).
+
+.. list-table::
+   :header-rows: 1
+
+   * - behaviour
+     - rule in the model
+   * - training
+     - ``i_phy_train_done`` of a side rises 16 cycles (``+train_delay=``)
+       after its ``o_phy_train_req`` is seen high and stays high until that
+       side is reset or the link is forced down
+   * - forced retrain
+     - task ``force_retrain(cycles)`` holds ``train_done`` low on both sides
+       and discards the beats in flight
+   * - bit flips
+     - task ``flip(direction, beats_ahead, mask)`` XORs ``mask`` into a chosen
+       future beat
+   * - low power
+     - ``i_phy_lp_ack`` rises on both sides one cycle after both request, and
+       falls when either request falls
+   * - dropped beats
+     - a beat sent while the sender's ``train_done`` is low or its
+       ``lp_ack`` is high is not delivered
+
+A reset of one die does not lower the other side's ``train_done``, so the
+surviving side learns of the reset only from the fresh INIT.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+Every beat accepted at an ingress port is added to a packet record of that
+channel: the kept bytes in order, the TUSER of the first beat, and for each
+byte the acceptance cycle and whether it was the last kept byte of its beat.
+Egress beats are collected until TLAST and then matched against the oldest
+outstanding record of the channel. A packet passes when its bytes and TUSER
+equal the record exactly. Anything else is reported with the test, seed,
+cycle, direction, channel, packet number, expected and seen lengths and the
+first differing byte.
+
+Each egress beat is also checked on its own:
+
+- TKEEP is set from byte 0 upward with no gaps.
+- TKEEP is zero only on a TLAST beat.
+- TUSER is the same on every beat of a packet.
+- A packet of null beats only arrives as exactly one beat.
+- A TKEEP-zero TLAST beat ends a packet with data only when that packet's
+  last ingress beat was null, or after a reset (below).
+- A beat held with TVALID high and TREADY low does not change or disappear.
+
+At the end of every test all sources have emptied their queues, every
+outstanding packet has arrived (a drain watchdog fails the test otherwise),
+no egress port is inside a packet, and 700 further cycles show no extra
+packet. The report prints per direction and channel the packets sent,
+received, lost and cut short, and the bytes delivered.
+
+Wire monitor
+~~~~~~~~~~~~
+
+The monitor watches ``o_phy_tx_valid`` and ``o_phy_tx_data`` of each die
+before the PHY model. It checks:
+
+- beat 1 of a flit follows beat 0 in the next cycle, and no beat 0 is sent
+  while ``train_done`` is low or ``lp_ack`` is high
+- the CRC-32 of every flit
+- the header: kind 1 to 4, reserved bits zero, seq zero outside DATA flits,
+  credit class 0 to 33
+- the zero bytes of ACK, INIT and TIME payloads
+- the segment stream across DATA flits: headers at offsets 0 to 53, channel
+  0 to 17 or 31, length at most 56, reserved bits zero, tunnel segments not
+  straddling
+- at most three pieces per DATA flit, and a piece debt of at most one
+- a replayed DATA flit (a seq already sent) carries the same payload as the
+  original
+
+It counts the segments sent per credit class since the sender's last fresh
+INIT, and keeps the latest cumulative freed count that each die advertises
+per class (header field, ACK vector or INIT vector). At the end of every test
+the two must agree modulo 256 for all 34 classes in both directions, which
+shows that no credit leaked. The monitor also measures payload efficiency
+over a window (segment data bytes in DATA flits divided by 56 per DATA
+flit, replays included).
+
+Running
+-------
+
+``make top`` compiles the testbench once into ``build/top/obj`` and runs
+every line of ``dv/tests/top_tests.txt`` (``name seed [plusargs]``) through
+``scripts/run_top.sh``, two at a time. A test passes only when the binary
+exits with status 0 and prints ``TEST PASSED``. A time-out (600 s), a crash
+or a missing binary is a failure. Each test prints one line ``PASS``,
+``FAIL``, ``KNOWN FAIL`` or ``KNOWN ISSUE NOW PASSES``, and the target fails
+on any failure of a test not named in ``dv/tests/known_issues.txt``. Logs go
+to ``build/top/<name>_<seed>.log`` and every ``RESULT`` line to
+``build/top/results.txt``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - variable
+     - use
+   * - ``TESTS="reset_a latency"``
+     - run only the named tests
+   * - ``TOP_GEN="-GTUNNEL_EN=0"``
+     - build both instances without an option (``TIME_EN``, ``LP_EN`` alike)
+   * - ``TOP_JOBS``, ``TOP_TIMEOUT``
+     - parallel runs and the time-out per run in seconds
+
+A run can be repeated by hand with
+``build/top/obj/tb_top +test=reset_a +seed=12 +verilator+seed+12
++verilator+rand+reset+2``. ``+max_cycles=`` changes the cycle watchdog
+(200,000 by default).
+
+``make top-standin`` builds the same testbench around ``bl_tb_standin`` and
+runs the tests listed in ``dv/tests/cases/standin_tests.txt``. The stand-in
+implements the flit format, segments, the hold timer, the piece rule, a
+simplified INIT handshake, peer-reset flushing, credit return and the
+register map, with no replay, tunnel or time transfer. Every test except
+``reset_first_cycle`` runs against it, and all of them pass, which checks the
+testbench, the reference model and the monitor without the RTL.
+
+Tests
+-----
+
+Unless a test says otherwise, traffic runs in both directions, sources leave
+random gaps (20%) and sinks assert TREADY 80% of the time.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 38 28 18
+
+   * - test
+     - stimulus and checks
+     - pass criterion
+     - covers
+   * - ``one_channel``
+     - channel 0 only, 60 packets each way of 1 to 300 bytes, 30% gaps, 70%
+       ready
+     - every packet exact, credits balanced
+     - stream invariants
+   * - ``all_channels``
+     - 12 packets of 1 to 512 bytes on every channel, also at 16 cycles of
+       PHY latency each way
+     - as above
+     - stream invariants, ingress order between channels free
+   * - ``random_keep``
+     - 6 packets of 1 to 1,024 bytes per port with random TKEEP on every
+       beat, including null beats and a null TLAST beat, also at 8 and 16
+       cycles of latency
+     - as above
+     - null-byte removal
+   * - ``random_last_keep``
+     - as ``random_keep`` with random TKEEP on the last beat only
+     - as above
+     - null-byte removal
+   * - ``null_packets``
+     - all-null packets of 1 to 3 beats, short packets ending in a null TLAST
+       beat, some sources at 95% gaps so the hold timer closes a segment
+       before TLAST
+     - exact delivery and the egress beat rules
+     - all-null beat with TLAST (requirements, corner cases)
+   * - ``stalled_egress``
+     - every port backlogged with 16 to 512 byte packets, die B egress port
+       5 held not ready, throughput measured over 5,000 cycles, then the
+       stall released
+     - port 5 delivers nothing in the window, the other 15 channels from A
+       to B carry at least 20 bytes per cycle in all and each at least 70% of
+       their mean, then everything arrives
+     - stalled port stops only its own channel
+   * - ``rate_quad``
+     - RATE of channels 0, 4, 8 and 12 set to 1,433 on both dies, those
+       channels backlogged with full beats, 3 unrated packets on every other
+       channel
+     - each rated channel delivers at least 97% of its rate over 5,000
+       cycles, ``RATE_SUM`` reads 5,732
+     - design review, finding 9
+   * - ``rate_five``
+     - RATE of channels 0 to 4 set to 1,100
+     - as above, ``RATE_SUM`` reads 5,500
+     - design review, finding 9
+   * - ``sparse_samples``
+     - 16 ports each way present one 4-byte sample (TKEEP 0x0F) per beat at
+       0.3072 beats per cycle, random phase, 32-sample packets, sinks always
+       ready
+     - at most 2 samples due at a port and TREADY low for at most 8
+       consecutive cycles, latency at most 80 cycles
+     - design review, finding 10
+   * - ``latency``
+     - as ``sparse_samples`` with every source on the same phase and one
+       frame pulse on both dies inside the run
+     - no paced source sees TREADY low, latency at most 80 cycles
+     - latency target, design review findings 6 and 7
+   * - ``efficiency``
+     - every port backlogged with 16 to 1,024 byte packets, random TKEEP on
+       the last beat, sinks always ready
+     - payload efficiency at least 90% in each direction over 5,000 cycles
+     - efficiency target
+   * - ``reset_a``, ``reset_b``
+     - random traffic on every port, the die reset for 40 cycles in
+       mid-traffic, traffic continued for 3,000 cycles after both link
+       states are ACTIVE again
+     - the loss rule below, at least one packet sent after the link returned
+       arrives on every channel in both directions, the surviving die counts
+       one peer reset and sets ``IRQ_STATUS`` bit 6, the reset die counts
+       none, credits balanced
+     - reset of one die alone, design review findings 4 and 5
+   * - ``reset_first_cycle``
+     - on a quiet link, each die in turn reset with a packet queued on every
+       port, an APB read of ``ID`` and an AXI4-Lite read started in the
+       first cycle out of reset
+     - ``ID`` reads 0x424C4432, the AXI4-Lite read ends within 6,000 cycles
+       with OKAY and the subordinate's data or with SLVERR and zero, every
+       packet arrives exactly
+     - access in the first cycle after reset
+   * - ``apb_registers``
+     - on both dies: every register's reset value, read-back of every RW
+       register with two patterns, refused values of ``HOLD_CYCLES`` and
+       ``RESERVE``, undefined addresses, counter clear on write, and the
+       admission sequence below, then traffic
+     - every read as expected and PSLVERR exactly where expected
+     - register map, admission cap
+
+The admission sequence writes ``RATE[0]`` = 5,000 and ``RATE[1]`` = 734
+(sum 5,734, accepted), then ``RATE[2]`` = 1 (refused, register unchanged,
+``RATE_SUM`` unchanged, ``IRQ_STATUS`` bit 8 set and ``o_irq`` high with the
+bit enabled), then ``RATE[0]`` = 5,001 (refused) and ``RATE[0]`` = 4,000
+(accepted, sum 4,734), and ``RATE[3]`` = 8,191 on an empty sum (refused).
+The undefined addresses tried are 0x01C, 0x03C, 0x04C, 0x07C, 0x12C, 0x13C,
+0x14C, 0x200 and 0xFFC.
+
+Measurements
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - result
+     - test
+     - definition
+     - target
+   * - ``payload_efficiency``
+     - ``efficiency``
+     - segment data bytes in DATA flits / (56 x DATA flits) between cycles
+       2,000 and 7,000 after the link came up, both directions together (also
+       printed per direction)
+     - at least 90%
+   * - ``latency_max``, ``latency_mean``
+     - ``latency``
+     - per ingress beat, the first cycle the egress beat holding its last
+       byte has TVALID high, minus its acceptance cycle, minus the PHY latency
+       of that direction, over beats accepted from 500 cycles after the
+       sources start
+     - at most 80 cycles
+
+Readings of the specification
+-----------------------------
+
+Where the interface specification does not settle a point, the testbench
+uses the reading below.
+
+- The rule that ready and valid outputs are low "in the cycle it is sampled
+  low" is checked at every clock edge that samples ``i_rst_n`` low, so the
+  outputs must already be low in the first cycle of a reset.
+- After a reset of one die, a packet may be lost whole or cut short with a
+  TKEEP-zero TLAST beat when its first byte was accepted before both link
+  states returned to ACTIVE and it had not fully arrived when the reset
+  began. Nothing may be corrupted, duplicated or reordered, and every packet
+  whose first byte was accepted after that must arrive exactly. A packet
+  that the reset die had partly accepted is dropped by its source, because
+  the die discards it. The narrower rule of the Link states section (the
+  surviving side loses only packets it had started sending) cannot be told
+  apart at the ports and is not checked.
+- A TKEEP-zero TLAST beat ending a packet with data is accepted only when the
+  last ingress beat was null. A TLAST beat with data whose bytes reach 56
+  closes one segment with eop and produces no separate zero-length segment.
+- The piece debt falls by one for every cycle that carries no DATA beat
+  (non-DATA flits included), which is the receiver's rate of one piece per
+  cycle, and it is floored at zero after every step. A padding header is not
+  a piece.
+- A DATA flit after a fresh INIT may start at any sequence number.
+- A segment with the pool bit set uses class 16 + channel, a tunnel request
+  class 32 and a tunnel response class 33.
+- Register bits outside the listed fields read as zero and ignore writes.
+  ``RESERVE`` is checked on bits 3:0 only. A RATE write is checked against the
+  sum with the register's old value replaced, and a sum of exactly 5,734 is
+  accepted.
+- A rated, always backlogged channel must deliver at least 97% of its rate.
+- "No sustained backpressure" means at most 2 samples due at a port and
+  TREADY low for at most 8 consecutive cycles while TVALID is high.
+- An AXI4-Lite access issued before the link is up may complete either way,
+  OKAY after the link comes up or SLVERR, within the tunnel timeout.

@@ -1,0 +1,119 @@
+module bl_phy_model #(
+  parameter int MAX_LATENCY = 64
+) (
+  input  logic         i_clk,
+  input  logic [1:0]   i_rst_n,
+  input  logic [1:0]   i_tx_valid,
+  input  logic [255:0] i_tx_data [2],
+  output logic [1:0]   o_rx_valid,
+  output logic [255:0] o_rx_data [2],
+  input  logic [1:0]   i_train_req,
+  output logic [1:0]   o_train_done,
+  input  logic [1:0]   i_lp_req,
+  output logic [1:0]   o_lp_ack
+);
+
+  import bl_tb_pkg::*;
+
+  // index 0 carries die A to die B
+  int latency[2];
+  int train_delay;
+  logic [256:0] line[2][MAX_LATENCY];
+  longint beat_count[2];
+
+  // pending bit flips, matched by beat number
+  longint flip_beat[2][$];
+  logic [255:0] flip_mask[2][$];
+
+  bit link_up;
+  int train_timer[2];
+  int train_skew[2];
+  int down_cycles;
+  longint dropped_beats[2];
+
+  initial begin
+    latency[0] = 8;
+    latency[1] = 8;
+    train_delay = 16;
+    void'($value$plusargs("phy_latency_ab=%d", latency[0]));
+    void'($value$plusargs("phy_latency_ba=%d", latency[1]));
+    void'($value$plusargs("train_delay=%d", train_delay));
+    train_skew[0] = 0;
+    train_skew[1] = 0;
+    void'($value$plusargs("train_skew_a=%d", train_skew[0]));
+    void'($value$plusargs("train_skew_b=%d", train_skew[1]));
+    for (int d = 0; d < 2; d++) begin
+      if (latency[d] < 1 || latency[d] > MAX_LATENCY) begin
+        $display("ERROR phy latency %0d out of range 1 to %0d", latency[d], MAX_LATENCY);
+        $finish;
+      end
+      phy_latency[d] = latency[d];
+      for (int i = 0; i < MAX_LATENCY; i++) line[d][i] = '0;
+    end
+    o_train_done = 2'b00;
+    o_lp_ack = 2'b00;
+  end
+
+  // flip bits of a beat as it enters the line, counted in valid beats from the next one (0)
+  task automatic flip(input int direction, input int beats_ahead, input logic [255:0] mask);
+    flip_beat[direction].push_back(beat_count[direction] + beats_ahead);
+    flip_mask[direction].push_back(mask);
+  endtask
+
+  // hold train_done low on both sides for the given cycles, then train again
+  task automatic force_retrain(input int cycles);
+    down_cycles = cycles;
+  endtask
+
+  always_comb begin
+    for (int d = 0; d < 2; d++) begin
+      o_rx_valid[1-d] = line[d][latency[d]-1][256];
+      o_rx_data[1-d] = line[d][latency[d]-1][255:0];
+    end
+  end
+
+  always @(posedge i_clk) begin
+    // training: the link is trained only while both sides request it, so a
+    // reset or retrain request of either side takes both down and loses the
+    // beats in flight; each side leaves training after its own delay
+    link_up = i_rst_n[0] && i_rst_n[1] && i_train_req[0] && i_train_req[1] && down_cycles == 0;
+    for (int s = 0; s < 2; s++) begin
+      if (!link_up) begin
+        train_timer[s] = 0;
+        o_train_done[s] <= 1'b0;
+      end else begin
+        if (train_timer[s] < train_delay + train_skew[s]) train_timer[s]++;
+        o_train_done[s] <= train_timer[s] >= train_delay + train_skew[s];
+      end
+    end
+    if (down_cycles > 0) down_cycles--;
+
+    // low power
+    o_lp_ack <= {2{i_lp_req[0] && i_lp_req[1] && i_rst_n[0] && i_rst_n[1]}};
+
+    // beats in flight
+    for (int d = 0; d < 2; d++) begin
+      logic [256:0] entry;
+      entry = {i_tx_valid[d], i_tx_data[d]};
+      if (i_tx_valid[d]) begin
+        for (int i = 0; i < flip_beat[d].size(); i++) begin
+          if (flip_beat[d][i] == beat_count[d]) begin
+            entry[255:0] ^= flip_mask[d][i];
+            flip_beat[d].delete(i);
+            flip_mask[d].delete(i);
+            break;
+          end
+        end
+        beat_count[d]++;
+      end
+      if (i_tx_valid[d] && (!o_train_done[d] || o_lp_ack[d])) begin
+        entry[256] = 1'b0;
+        dropped_beats[d]++;
+      end
+      for (int i = MAX_LATENCY - 1; i > 0; i--) line[d][i] <= line[d][i-1];
+      line[d][0] <= entry;
+      if (!link_up) for (int i = 0; i < MAX_LATENCY; i++) line[d][i] <= '0;
+    end
+  end
+
+endmodule
