@@ -100,16 +100,20 @@ The transmitter pushes one read per cycle into the read window of four
 entries (``rd_push`` with channel, start word, length in bytes, discard and an
 opaque 8-bit tag). ``rd_push_ready`` is high when an entry is free. Lengths
 are 1 to 56. Zero-length segments are never pushed. Every cycle the read
-allocator gives each bank to at most one entry whose next word lies in it,
-with a priority that rotates every cycle, so every waiting entry is served
-within four cycles. Entries of one channel are served in push order, and a
-channel's words are freed (``region_head`` advances) in order as they are
-read or discarded.
+allocator visits the entries in a priority order that rotates by one entry
+per cycle. Each entry in turn reads its next words in order, up to four and
+never past its last word, each from its own bank, and stops at the first bank
+that an entry ahead of it already holds. No bank serves two entries in a
+cycle, and every waiting entry reads at least one word within four cycles.
+Entries of one channel are served in push order, and a channel's words are
+freed (``region_head`` advances) in order as they are read or discarded.
 
 Each bank returns at most one word per cycle on ``rd_valid[b]`` with the
 word, the entry's tag, the word's index within the segment (0 to 6) and the
-number of valid bytes from byte 0 (8, or fewer in the last word). Discard
-entries return nothing. ``rd_idle`` is high when the window is empty.
+number of valid bytes from byte 0 (8, or fewer in the last word). One entry
+can return up to four consecutive words in the same cycle, in any bank order,
+and ``rd_word`` orders them. Discard entries return nothing. ``rd_idle`` is
+high when the window is empty.
 
 Receiver to RX buffer
 ---------------------

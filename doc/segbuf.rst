@@ -84,17 +84,39 @@ and a mask of the older entries of the same channel that are still in the
 window. An entry is ready when that mask is empty, so the entries of one
 channel are served in push order.
 
-A ready read entry waits for the bank of its next word. Each bank has an
-arbiter over the four entries whose priority pointer advances by one entry
-every cycle, so a waiting entry is granted within four cycles. The granted
-entry moves to its next word, and the entry leaves the window with its last
-word. A ready discard entry frees all its words at once in that cycle and
-reads nothing.
+A ready read entry needs the banks of its next words, from the next word to
+the last word of the segment and at most four of them. Consecutive words of a
+channel lie in consecutive banks, so these banks are all different. Every
+cycle the allocator visits the four entries in a priority order that starts
+at a pointer and wraps around. The pointer is entry 0 after reset and
+advances by one entry every cycle. Each entry in turn takes the banks of its
+next words in word order and stops at the first bank that an entry ahead of
+it has already taken. The words an entry reads in one cycle are therefore
+consecutive and start at its next word. The entry at the head of the order
+finds every bank free, so a waiting entry reads at least one word within four
+cycles, and up to four words in that cycle.
 
-``region_head`` of a channel advances by one word for each word that is read
-and by the full segment for a discard. Only one entry of a channel can be
-ready, so a head moves by at most one step per cycle. ``rd_idle`` is high when
+The entry moves its next word and word index on by the number of words read,
+and it leaves the window in the cycle in which it reads its last word. A
+ready discard entry frees all its words at once in that cycle and reads
+nothing.
+
+``region_head`` of a channel advances by the words read in the cycle (up to
+four) and by the full segment for a discard. Only one entry of a channel can
+be ready, so a head takes at most one step per cycle. ``rd_idle`` is high when
 the window is empty and no read word is still on its way out.
+
+The claim of an entry depends on the banks taken ahead of it, which forms a
+chain of four stages over a 4-bit mask. The needed banks of every entry, and
+for every bank the span of banks from the entry's next word up to it, are
+computed from registers beside the chain. After the chain each bank selects
+the fields of its entry and adds its distance from the entry's first bank to
+the word and the index, so these adders exist once per bank. The longest path
+runs from the entry registers through the chain and the word count into the
+``region_head`` adders.
+
+The read bandwidth under saturation is measured by the unit testbench and
+listed under Verification.
 
 Read latency
 ------------
@@ -103,8 +125,10 @@ A grant in cycle ``t`` reads the bank in cycle ``t``, and the word appears on
 ``rd_valid``, ``rd_data``, ``rd_tag``, ``rd_word`` and ``rd_bytes`` in cycle
 ``t + 1``. An entry pushed in cycle ``p`` can be granted from cycle ``p + 1``,
 so its first word appears no earlier than ``p + 2`` and, when it is the oldest
-of its channel, no later than ``p + 5``. ``rd_data`` comes directly from the
-RAM output and is defined only while ``rd_valid`` is high.
+of its channel, no later than ``p + 5``. Up to four words of one tag can
+appear in the same cycle, in any bank order, and ``rd_word`` gives their
+order. ``rd_data`` comes directly from the RAM output and is defined only
+while ``rd_valid`` is high.
 
 Assertions
 ----------
@@ -119,8 +143,10 @@ Assertions
        winner per bank, grant within ``NUM_CHANNELS`` cycles
    * - ``bl_segbuf_rd_alloc``
      - push only when ready, length 1 to 56, channel in range, no bank twice,
-       a grant only to a waiting entry of that bank, grant within four cycles,
-       at most one ready entry per channel, words freed at ``region_head``
+       banks only of the next words up to the last, taken in word order
+       without a gap, every needed bank to the entry at the head of the
+       order, grant within four cycles, at most one ready entry per channel,
+       words freed at ``region_head``
    * - ``bl_segbuf_desc_queue``
      - no overflow, no underflow, length at most 56
    * - ``bl_segbuf``
@@ -143,19 +169,32 @@ from the RTL:
   cycles
 * every descriptor with its length, flags and start word, in order
 * every read word returned once, in order per channel, from the right bank,
-  with the right index, byte count and data
+  with the right index, byte count and data (the words of one cycle are
+  sorted by ``rd_word`` first and must then follow on without a gap)
 * every next word of a channel returned within four cycles plus the read
   latency of becoming due
+* cycles in which one tag returns two, three and four words, each seen at
+  least once
 * region heads that move only by the words read or discarded, and equal to
   the tails once traffic drains
+
+A last phase measures the read bandwidth. After a reset every channel carries
+56-byte segments, read pushes are held until 48 segments are waiting for the
+transmitter, and reads are then pushed whenever the window has room, without
+discards. The bandwidth is the data bytes returned divided by the cycles in
+which reads were waiting, over 2,000 cycles. Writes continue during the
+phase, so the backlog never runs out.
 
 The proof ``formal/rd_alloc.sby`` checks ``bl_segbuf_rd_alloc`` at two
 channels with the transmitter's push rules as assumptions. It proves that no
 bank goes to two entries in a cycle, that only waiting entries are granted,
+that an entry takes only the banks of its next words up to its last word
+(recomputed in the property module from the entry registers), in word order
+and without a gap, that the entry at the head of the order gets all of them,
 that at most one entry per channel is ready, and that a waiting entry is never
 left ungranted for a fourth cycle (a wait counter per entry). The engine is
-``abc pdr`` in prove mode, so the result is unbounded. The same properties are
-written as concurrent assertions in the RTL.
+``abc pdr`` in prove mode, so the result is unbounded (PDR closes at frame
+8). The same properties are written as concurrent assertions in the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -164,14 +203,18 @@ written as concurrent assertions in the RTL.
      - result
    * - ``make unit-segbuf_alloc``, seeds 1 to 5
      - pass, longest write wait 15 cycles, longest read wait 4 cycles
+   * - saturated read bandwidth, printed by ``make unit-segbuf_alloc``
+     - 29.5 to 29.7 bytes per cycle over seeds 1 to 5, out of 32
    * - ``make formal`` (``rd_alloc``)
-     - pass, unbounded, about 30 s
+     - pass, unbounded, about 3 s
    * - seven hand-made faults in the allocators and queues, RTL assertions off
      - each caught by the testbench on seeds 1 and 2
-   * - two faults in the read arbiter (no rotation, two winners per bank)
-     - each caught by the proof
+   * - four faults in the read allocator (pointer held, taken banks not
+       recorded, a taken bank skipped instead of ending the claim, banks past
+       the last word), RTL assertions off
+     - each caught by the proof and by the testbench on seeds 1 and 2
    * - Yosys and ABC synthesis of the unit alone on the ASAP7 RVT cells
-     - about 4,500 cells, 951 of them flops, RAM macros excluded
+     - about 4,800 cells, 951 of them flops, RAM macros excluded
 
 Under saturated random traffic, with four or more ports requesting and lane
 operations that need two banks on average, the write allocator grants about

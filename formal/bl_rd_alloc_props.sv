@@ -13,6 +13,9 @@ module bl_rd_alloc_props (
 
   localparam int unsigned CHANNELS = 2;
   localparam int unsigned ENTRIES = SEGBUF_WINDOW;
+  localparam int unsigned ENTRY_WIDTH = $clog2(ENTRIES);
+  localparam int unsigned BANK_WIDTH = $clog2(SEGBUF_BANKS);
+  localparam int unsigned INDEX_WIDTH = 3;
 
   logic                                                   push_ready;
   logic                                                   idle;
@@ -47,8 +50,9 @@ module bl_rd_alloc_props (
   );
 
   // the first cycle is a reset
-  logic                    started_r = 1'b0;
-  logic [ENTRIES-1:0][2:0] wait_r;
+  logic                                 started_r = 1'b0;
+  logic [ENTRIES-1:0][             2:0] wait_r;
+  logic [ENTRIES-1:0][SEGBUF_BANKS-1:0] reach;
 
   always_ff @(posedge i_clk) begin
     started_r <= 1'b1;
@@ -60,6 +64,21 @@ module bl_rd_alloc_props (
         wait_r[e] <= '0;
       end else begin
         wait_r[e] <= wait_r[e] + 1'b1;
+      end
+    end
+  end
+
+  // banks of the words from the next one to the last, at most four
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      for (int b = 0; b < SEGBUF_BANKS; b++) begin
+        logic [ BANK_WIDTH-1:0] distance;
+        logic [INDEX_WIDTH-1:0] left;
+
+        distance = BANK_WIDTH'(b) - u_dut.word_r[e][BANK_WIDTH-1:0]
+            - BANK_WIDTH'(u_dut.channel_r[e]);
+        left = u_dut.last_byte_r[e][SEG_LEN_WIDTH-1:INDEX_WIDTH] - u_dut.index_r[e];
+        reach[e][b] = INDEX_WIDTH'(distance) <= left;
       end
     end
   end
@@ -76,6 +95,7 @@ module bl_rd_alloc_props (
     end
   end
 
+  // checks, one expression each
   always_comb begin
     if (started_r && i_rst_n) begin
       for (int b = 0; b < SEGBUF_BANKS; b++) begin
@@ -83,9 +103,16 @@ module bl_rd_alloc_props (
       end
       for (int e = 0; e < ENTRIES; e++) begin
         assert (!u_dut.granted[e] || u_dut.waiting[e]);
+        assert (!u_dut.granted[e] || u_dut.claim[e][u_dut.bank[e]]);
+        assert ((u_dut.claim[e] & ~u_dut.need[e]) == '0);
+        assert ((u_dut.claim[e] & ~reach[e]) == '0);
+        assert (u_dut.priority_r != ENTRY_WIDTH'(e) || !u_dut.waiting[e] || u_dut.claim[e] == reach[e]);
         assert (!(u_dut.waiting[e] && !u_dut.granted[e] && wait_r[e] == 3'd3));
+        for (int b = 0; b < SEGBUF_BANKS; b++) begin
+          assert (!u_dut.claim[e][b] || (u_dut.span[e][b] & ~u_dut.claim[e]) == '0);
+        end
         for (int f = e + 1; f < ENTRIES; f++) begin
-          assert (!(u_dut.granted[e] && u_dut.granted[f] && u_dut.bank[e] == u_dut.bank[f]));
+          assert ((u_dut.claim[e] & u_dut.claim[f]) == '0);
           assert (!(u_dut.ready[e] && u_dut.ready[f] && u_dut.channel_r[e] == u_dut.channel_r[f]));
         end
       end

@@ -65,10 +65,6 @@ module bl_segbuf_rd_alloc #(
   logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0]                   claim;
   logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][SEGBUF_BANKS-1:0] span;
   logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][  BANK_WIDTH-1:0] offset;
-  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][ INDEX_WIDTH-1:0] index_at;
-  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][  WORD_WIDTH-1:0] word_at;
-  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] row_at;
-  logic [      ENTRIES-1:0][ SEGBUF_BANKS-1:0][             3:0] bytes_at;
   logic [ SEGBUF_BANKS-1:0][      ENTRIES-1:0]                   bank_win;
 
   logic                                                          push_accept;
@@ -104,16 +100,8 @@ module bl_segbuf_rd_alloc #(
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int b = 0; b < SEGBUF_BANKS; b++) begin
-        offset[e][b]   = BANK_WIDTH'(b) - bank[e];
-        index_at[e][b] = index_r[e] + INDEX_WIDTH'(offset[e][b]);
-        word_at[e][b]  = word_r[e] + WORD_WIDTH'(offset[e][b]);
-        row_at[e][b]   = {ROW_CHANNEL_WIDTH'(channel_r[e]), word_at[e][b][WORD_WIDTH-1:BANK_WIDTH]};
-        need[e][b]     = waiting[e] && INDEX_WIDTH'(offset[e][b]) <= last_offset[e];
-        if (index_at[e][b] == last_index[e]) begin
-          bytes_at[e][b] = {1'b0, last_byte_r[e][INDEX_WIDTH-1:0]} + 1'b1;
-        end else begin
-          bytes_at[e][b] = 4'd8;
-        end
+        offset[e][b] = BANK_WIDTH'(b) - bank[e];
+        need[e][b]   = waiting[e] && INDEX_WIDTH'(offset[e][b]) <= last_offset[e];
         for (int s = 0; s < SEGBUF_BANKS; s++) begin
           span[e][b][s] = BANK_WIDTH'(BANK_WIDTH'(s) - bank[e]) <= offset[e][b];
         end
@@ -218,22 +206,49 @@ module bl_segbuf_rd_alloc #(
     end
   end
 
-  // bank reads, and word tags aligned with the read data. The word fields are
-  // zero when a bank is idle, which avoids hold muxes.
+  // bank reads, and word tags aligned with the read data. The entry fields are
+  // selected before the bank offset is added, so the adders exist once per
+  // bank rather than once per entry and bank.
   always_comb begin
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
-      o_bank_rd_en[b]   = |bank_win[b];
-      o_bank_rd_addr[b] = '0;
-      rd_tag_nxt[b]     = '0;
-      rd_word_nxt[b]    = '0;
-      rd_bytes_nxt[b]   = '0;
+      logic [   BANK_WIDTH-1:0] start;
+      logic [   BANK_WIDTH-1:0] position;
+      logic [CHANNEL_WIDTH-1:0] channel;
+      logic [   WORD_WIDTH-1:0] word;
+      logic [  INDEX_WIDTH-1:0] index;
+      logic [  INDEX_WIDTH-1:0] last;
+      logic [  INDEX_WIDTH-1:0] tail;
+
+      start         = '0;
+      channel       = '0;
+      word          = '0;
+      index         = '0;
+      last          = '0;
+      tail          = '0;
+      rd_tag_nxt[b] = '0;
       for (int e = 0; e < ENTRIES; e++) begin
         if (bank_win[b][e]) begin
-          o_bank_rd_addr[b] = o_bank_rd_addr[b] | row_at[e][b];
-          rd_tag_nxt[b]     = rd_tag_nxt[b] | tag_r[e];
-          rd_word_nxt[b]    = rd_word_nxt[b] | index_at[e][b];
-          rd_bytes_nxt[b]   = rd_bytes_nxt[b] | bytes_at[e][b];
+          start         = start | bank[e];
+          channel       = channel | channel_r[e];
+          word          = word | word_r[e];
+          index         = index | index_r[e];
+          last          = last | last_offset[e];
+          tail          = tail | last_byte_r[e][INDEX_WIDTH-1:0];
+          rd_tag_nxt[b] = rd_tag_nxt[b] | tag_r[e];
         end
+      end
+
+      position          = BANK_WIDTH'(b) - start;
+      word              = word + WORD_WIDTH'(position);
+      o_bank_rd_en[b]   = |bank_win[b];
+      o_bank_rd_addr[b] = {ROW_CHANNEL_WIDTH'(channel), word[WORD_WIDTH-1:BANK_WIDTH]};
+      rd_word_nxt[b]    = index + INDEX_WIDTH'(position);
+      if (!o_bank_rd_en[b]) begin
+        rd_bytes_nxt[b] = '0;
+      end else if (INDEX_WIDTH'(position) == last) begin
+        rd_bytes_nxt[b] = {1'b0, tail} + 1'b1;
+      end else begin
+        rd_bytes_nxt[b] = 4'd8;
       end
     end
   end

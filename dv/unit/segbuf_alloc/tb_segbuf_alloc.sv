@@ -247,9 +247,9 @@ module tb_segbuf_alloc;
         if (rd_word[bank_order[j]] < rd_word[bank_order[j-1]]) begin
           int swap;
 
-          swap              = bank_order[j];
-          bank_order[j]     = bank_order[j-1];
-          bank_order[j-1]   = swap;
+          swap            = bank_order[j];
+          bank_order[j]   = bank_order[j-1];
+          bank_order[j-1] = swap;
         end
       end
     end
