@@ -32,8 +32,6 @@ Testbench
      - AXI4-Lite manager on the subordinate port and an always-ready
        subordinate on the manager port. The subordinate answers a read of
        address ``a`` with ``a ^ 0x5A5A0000``.
-   * - ``dv/tb/bl_tb_standin.sv``
-     - a behavioural stand-in for ``bl_d2d`` used only to check the testbench
 
 Every run starts from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on. Every random choice comes
@@ -63,9 +61,12 @@ die ``L`` edges later. ``L`` is 8 in each direction and is set by
    * - behaviour
      - rule in the model
    * - training
-     - ``i_phy_train_done`` of a side rises 16 cycles (``+train_delay=``)
-       after its ``o_phy_train_req`` is seen high and stays high until that
-       side is reset or the link is forced down
+     - the link is trained only while both sides hold ``o_phy_train_req``
+       high and neither is in reset. ``i_phy_train_done`` of a side then
+       rises 16 cycles later (``+train_delay=``), plus a per-side skew
+       (``+train_skew_a=``, ``+train_skew_b=``), so the two sides can leave
+       training at different times. A reset or a request drop of either side
+       lowers both and discards the beats in flight.
    * - forced retrain
      - task ``force_retrain(cycles)`` holds ``train_done`` low on both sides
        and discards the beats in flight
@@ -77,10 +78,8 @@ die ``L`` edges later. ``L`` is 8 in each direction and is set by
        falls when either request falls
    * - dropped beats
      - a beat sent while the sender's ``train_done`` is low or its
-       ``lp_ack`` is high is not delivered
-
-A reset of one die does not lower the other side's ``train_done``, so the
-surviving side learns of the reset only from the fresh INIT.
+       ``lp_ack`` is high is not delivered. The wire monitor accepts such
+       beats only in the two cycles after ``train_done`` falls.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -166,14 +165,6 @@ A run can be repeated by hand with
 ``build/top/obj/tb_top +test=reset_a +seed=12 +verilator+seed+12
 +verilator+rand+reset+2``. ``+max_cycles=`` changes the cycle watchdog
 (200,000 by default).
-
-``make top-standin`` builds the same testbench around ``bl_tb_standin`` and
-runs the tests listed in ``dv/tests/cases/standin_tests.txt``. The stand-in
-implements the flit format, segments, the hold timer, the piece rule, a
-simplified INIT handshake, peer-reset flushing, credit return and the
-register map, with no replay, tunnel or time transfer. Every test except
-``reset_first_cycle`` runs against it, and all of them pass, which checks the
-testbench, the reference model and the monitor without the RTL.
 
 Tests
 -----

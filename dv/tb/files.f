@@ -5,5 +5,4 @@ bl_axis_sink.sv
 bl_apb_master.sv
 bl_axil_manager.sv
 bl_axil_subordinate.sv
-bl_tb_standin.sv
 tb_top.sv

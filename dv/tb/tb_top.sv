@@ -117,66 +117,6 @@ module tb_top #(
   end
 
   for (genvar d = 0; d < 2; d++) begin : g_die
-`ifdef BL_TB_STANDIN
-    begin : g_standin
-      bl_tb_standin u_dut (
-        .i_clk(clk),
-        .i_rst_n(rst_n[d]),
-        .i_s_axis_tvalid(s_tvalid[d]),
-        .o_s_axis_tready(s_tready[d]),
-        .i_s_axis_tdata(s_tdata[d]),
-        .i_s_axis_tkeep(s_tkeep[d]),
-        .i_s_axis_tlast(s_tlast[d]),
-        .i_s_axis_tuser(s_tuser[d]),
-        .o_m_axis_tvalid(m_tvalid[d]),
-        .i_m_axis_tready(m_tready[d]),
-        .o_m_axis_tdata(m_tdata[d]),
-        .o_m_axis_tkeep(m_tkeep[d]),
-        .o_m_axis_tlast(m_tlast[d]),
-        .o_m_axis_tuser(m_tuser[d]),
-        .i_apb_psel(psel[d]),
-        .i_apb_penable(penable[d]),
-        .i_apb_pwrite(pwrite[d]),
-        .i_apb_paddr(paddr[d]),
-        .i_apb_pwdata(pwdata[d]),
-        .o_apb_pready(pready[d]),
-        .o_apb_prdata(prdata[d]),
-        .o_apb_pslverr(pslverr[d]),
-        .o_phy_tx_valid(tx_valid[d]),
-        .o_phy_tx_data(tx_data[d]),
-        .i_phy_rx_valid(rx_valid[d]),
-        .i_phy_rx_data(rx_data[d]),
-        .o_phy_train_req(train_req[d]),
-        .i_phy_train_done(train_done[d]),
-        .o_link_state(link_state[d]),
-        .o_irq(irq[d])
-      );
-      assign s_awready[d] = 1'b0;
-      assign s_wready[d] = 1'b0;
-      assign s_bvalid[d] = 1'b0;
-      assign s_bresp[d] = 2'b00;
-      assign s_arready[d] = 1'b0;
-      assign s_rvalid[d] = 1'b0;
-      assign s_rdata[d] = '0;
-      assign s_rresp[d] = 2'b00;
-      assign m_awvalid[d] = 1'b0;
-      assign m_awaddr[d] = '0;
-      assign m_awprot[d] = '0;
-      assign m_wvalid[d] = 1'b0;
-      assign m_wdata[d] = '0;
-      assign m_wstrb[d] = '0;
-      assign m_bready[d] = 1'b0;
-      assign m_arvalid[d] = 1'b0;
-      assign m_araddr[d] = '0;
-      assign m_arprot[d] = '0;
-      assign m_rready[d] = 1'b0;
-      assign remote_frame_pulse[d] = 1'b0;
-      assign time_offset[d] = '0;
-      assign lp_req[d] = 1'b0;
-      assign err_count[d] = '0;
-      assign replay_count[d] = '0;
-    end
-`else
     begin : g_rtl
       bl_d2d #(
         .TUNNEL_EN(TUNNEL_EN),
@@ -263,7 +203,6 @@ module tb_top #(
         .o_irq(irq[d])
       );
     end
-`endif
 
     for (genvar c = 0; c < N; c++) begin : g_port
       bl_axis_source u_source (

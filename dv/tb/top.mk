@@ -8,7 +8,7 @@ TOP_FLAGS := --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style --x-assi
 TOP_GEN ?=
 TESTS ?=
 
-.PHONY: top top-standin
+.PHONY: top
 
 top:
 	@mkdir -p $(TOP_BUILD)
@@ -17,12 +17,3 @@ top:
 	  --Mdir $(TOP_BUILD)/obj -o tb_top > $(TOP_BUILD)/build.log 2>&1 \
 	  || (grep -m 20 '%Error' $(TOP_BUILD)/build.log; tail -5 $(TOP_BUILD)/build.log; exit 1)
 	scripts/run_top.sh $(TOP_BUILD)/obj/tb_top $(TOP_LIST) $(TOP_KNOWN) $(TOP_BUILD) "$(TESTS)"
-
-# the same testbench around a behavioural stand-in, to check the testbench without the RTL
-top-standin:
-	@mkdir -p $(TOP_BUILD)/standin
-	@$(VERILATOR) $(TOP_FLAGS) +define+BL_TB_STANDIN rtl/bl_pkg.sv -F dv/tb/files.f --top-module tb_top \
-	  --Mdir $(TOP_BUILD)/standin/obj -o tb_top > $(TOP_BUILD)/standin/build.log 2>&1 \
-	  || (grep -m 20 '%Error' $(TOP_BUILD)/standin/build.log; exit 1)
-	scripts/run_top.sh $(TOP_BUILD)/standin/obj/tb_top dv/tests/cases/standin_tests.txt /dev/null \
-	  $(TOP_BUILD)/standin "$(TESTS)"

@@ -1,0 +1,83 @@
+# Blansko-D2D
+
+Blansko-D2D is a die-to-die adapter in SystemVerilog. It carries 16
+AXI-Stream channels in each direction, packed into 64-byte flits over a
+256-bit PHY at 400 MHz, with sequence numbers and cumulative acks, credit flow
+control over a shared receive buffer and an APB4 register file. One instance,
+`bl_d2d`, sits on each die between the AXI-Stream fabric and the PHY.
+
+```
+ 16 x AXI-S in --> bl_ingress --> bl_segbuf --> bl_flit_tx --> PHY tx (256 b)
+                                    ^   ^          ^   ^
+                       bl_sched ----+   |          |   +-- acks, NAK, credits
+                       (grants)         |          +------ INIT (bl_link)
+ APB4 ---------> bl_tunnel (registers)  |
+                                        +--- bl_flit_rx <-- PHY rx (256 b)
+                                                 |
+ 16 x AXI-S out <------------- bl_rxbuf <--------+
+                  bl_link: training, INIT handshake, retrain, peer reset
+```
+
+## Features that run today
+
+- 16 ingress ports with 2-entry skid buffers, four shared write lanes,
+  null-byte compaction, and segment close at TLAST, at 56 bytes and on the
+  hold timer.
+- A 4 KiB segment buffer in four skewed banks with a write allocator and a
+  read allocator.
+- Deficit round-robin by programmed rate, reserved and shared-pool credits
+  with a per-channel cap, and the 80% admission check.
+- Flit assembly with the piece rule, fresh ack and credit fields, a pipelined
+  CRC-32, sequence numbers, replay-buffer writes and ACK flits with the full
+  credit vector.
+- CRC and sequence checks, NAK requests, credit extraction and segment
+  unpacking at one piece per cycle.
+- A shared 128-slot receive buffer with linked lists, four egress lanes and
+  cumulative credit counters.
+- Link bring-up through the PHY training handshake, the three-step INIT
+  handshake with fresh, seen and active flags, retrain and peer-reset flush.
+- The APB4 register file with counters, status, admission refusal and the
+  interrupt, and a C register header in `sw/bl_d2d_regs.h`.
+
+The specification is `doc/interface.rst`. The other pages under `doc/`
+describe the units, the protocol models, the review and the verification.
+
+## Build and test
+
+Test command: `make ci`
+
+`make ci` runs `lint` (Verilator `-Wall` and slang on the five shipped builds),
+`test` (unit testbenches and the top-level tests), `elab` (Yosys on the five
+builds: no latch, loop, undriven or multiply driven net), `formal`
+(SymbiYosys) and `mutants` (planted faults, listed as deliberate test bugs in
+`dv/tests/cases/mutants.tsv`). `make model` runs the Murphi models and
+`make synth` the synthesis, both outside CI. The tools are Verilator 5.052,
+slang, Yosys with read_slang, SymbiYosys, Rumur and the OpenROAD flow scripts
+with the ASAP7 platform.
+
+## Measured results
+
+| figure | target | measured | make target |
+| --- | --- | --- | --- |
+| payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 91.6% | `make top` (test `efficiency`) |
+| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 83 cycles (mean 48) | `make top` (test `latency`) |
+| rate set of four channels at 1,433 bytes per 256 cycles | each at its rate | 1,549 to 1,564 | `make top` (test `rate_quad`) |
+| rate set of five channels at 1,100 bytes per 256 cycles | each at its rate | 1,234 to 1,403 | `make top` (test `rate_five`) |
+| other channels' throughput with one egress port stalled | 20 bytes per cycle | 24.9 | `make top` (test `stalled_egress`) |
+| standard cells, SRAM macros excluded, every feature built | below 40,000 | 126,088 | `make synth` |
+
+## Known issues
+
+- Not built yet: go-back-N replay on NAK and timer, the replay limit,
+  resume from the peer's sequence number after a retrain, TIME flits, the
+  AXI4-Lite register tunnel (every access completes with SLVERR) and
+  low-power idle (`o_phy_lp_req` stays low).
+- Test `latency` fails: paced sources see TREADY low at ingress, and the
+  worst beat latency is 83 cycles against the target of 80.
+- Test `sparse_samples` fails: 16 sources of 4-byte samples at 0.31 beats per
+  cycle back up at ingress beyond the limit the test allows.
+- The design is 126,088 standard cells against the target of below 40,000.
+  The largest units are `bl_ingress`, `bl_flit_tx`, `bl_rxbuf` and
+  `bl_flit_rx`.
+- Coverage is not measured yet.
+- Design review rows marked open in `doc/design_review.rst` have no test yet.
