@@ -22,9 +22,12 @@ VFLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial uniqu
 
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all lint elab test unit top model formal synth mutants clean
+.PHONY: all ci lint elab test unit top model formal synth mutants clean
 
 all: lint test elab
+
+# everything CI runs, in order
+ci: lint test elab formal mutants
 
 lint:
 	@set -e; for b in $(BUILDS); do \
