@@ -70,12 +70,19 @@ its kept bytes bring the byte tail exactly to a word boundary. A head beat
 without kept bytes is merged with the second beat.
 
 A head beat that is alone in the skid buffer and would leave the tail inside a
-word waits up to four cycles for a partner before it is requested. Without
-the wait, sources that present one 4-byte sample every 3.26 cycles never have
-two beats in the skid buffer, and 16 of them need one bank write per beat, 4.9
-per cycle. The wait is skipped when the hold timer of the open segment is
-within four cycles of expiry. It does not apply to TLAST beats or to beats
-that align the tail.
+word waits for a partner. A partner accepted up to four cycles after it joins
+the operation, and otherwise the beat is requested alone in the fifth cycle
+after its acceptance. Without the wait, sources that present one 4-byte sample
+every 3.26 cycles never have two beats in the skid buffer, and 16 of them need
+one bank write per beat, 4.9 per cycle. The wait does not apply to TLAST
+beats or to beats that align the tail.
+
+The wait is kept when the hold timer of the open segment is about to expire.
+A lone beat written just before the close leaves the tail in mid-word, and
+the beat behind it then aligns the tail and goes alone as well, so the pair
+costs two bank writes instead of one. If the close comes first, the waiting
+beat opens the next segment and its wait is credited to that segment's timer
+(see Segments).
 
 The lane computes each entry's kept-byte count and, for each kept byte, the
 number of kept bytes below it. Each kept byte goes to position
@@ -126,12 +133,14 @@ leaves the skid buffer and is carried by every descriptor of the packet.
 
 The hold timer starts in the cycle after the grant of the operation that
 carries the segment's first byte. When that byte is in the head beat, the
-timer is credited with the cycles the beat waited at the head, up to four.
-The segment is closed as a local action when the timer reaches
+timer is credited with the cycles the beat waited at the head, up to five.
+A hold-timer close leaves the head beat in place and does not clear that
+count, so a beat that waited across the close of the previous segment keeps
+its credit. The segment is closed as a local action when the timer reaches
 ``HOLD_CYCLES - 1``, so the descriptor is pushed no earlier than
-``HOLD_CYCLES + 1`` cycles after the first byte was accepted. A byte that
-waited in the skid buffer behind another beat, or for the allocator, makes the
-close later by that wait. While the timer has expired the port requests no
+``HOLD_CYCLES + 1`` cycles after the first byte was accepted. A first byte
+that waited longer than the credit, behind another beat or for the allocator,
+makes the close later by the excess. While the timer has expired the port requests no
 further operation until the close has been made.
 
 Flow control
@@ -153,13 +162,24 @@ advances, so the value seen one cycle early is safe.
 
 ``o_s_axis_tready`` is registered and is forced low while ``i_rst_n`` is low.
 It is high in the next cycle when, after the current cycle, the skid buffer
-has a free entry, the bytes held in the skid buffer plus one further full beat
-fit into the region from the current tail, and a descriptor entry is free.
-Every condition is computed from the port's next state and the current
-``region_head`` and ``desc_free``, so a beat that is accepted always has an
-entry. Note that a port whose skid buffer fills (two beats waiting for a grant
-or for a partner) drops ``TREADY`` for one cycle even when the region has
-room.
+has a free entry and the bytes held in the skid buffer plus one further full
+beat fit into the region from the current tail. Both conditions are computed
+from the port's next state and the current ``region_head``, so a beat that is
+accepted always has an entry. A full descriptor queue does not lower
+``TREADY`` directly. It defers the next close, the beats behind the close wait
+in the skid buffer, and ``TREADY`` drops when both entries are taken.
+
+Note that a port whose skid buffer fills (two beats waiting for a grant or for
+a partner) drops ``TREADY`` for at least one cycle even when the region has
+room, because the lane reads both entries in the cycle after the grant. A
+paced source is not stalled by this as long as the grant comes at least one
+cycle before its next beat. With 16 phase-aligned sources of one 4-byte sample
+every 3.26 cycles this does not hold for every port. All 16 ports request
+their pair in the same cycle, four of them on each bank, and with a gap of
+three cycles between samples only two of the four can be granted in time. The
+others drop ``TREADY`` for one to two cycles when their next sample arrives.
+Removing these stalls needs a third skid entry per port, which does not fit
+the area budget.
 
 ``o_busy`` is high while any skid entry, open segment, pending eop close,
 descriptor in the pipeline, lane operation or bank write exists.

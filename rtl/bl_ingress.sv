@@ -35,16 +35,12 @@ module bl_ingress #(
 
   localparam int unsigned WORD_WIDTH = $clog2(SEGBUF_REGION_WORDS);
   localparam int unsigned ROW_WIDTH = $clog2(SEGBUF_BANK_DEPTH);
-  localparam int unsigned PAIR_WAIT = 4;
+  localparam int unsigned PAIR_WAIT = 5;
 
   // the timer closes a segment this many cycles after the grant of its
   // first byte, which is at least one cycle after that byte was accepted
   logic [7:0] hold_limit;
   assign hold_limit = (i_hold_cycles == 8'd0) ? 8'd0 : i_hold_cycles - 8'd1;
-
-  // a lone beat stops waiting for a partner this close to the hold time
-  logic [7:0] pair_limit;
-  assign pair_limit = (hold_limit > 8'(PAIR_WAIT)) ? hold_limit - 8'(PAIR_WAIT) : 8'd0;
 
   // ports
   logic [NUM_CHANNELS-1:0] op_head;
@@ -69,7 +65,6 @@ module bl_ingress #(
       .i_tlast      (i_s_axis_tlast[c]),
       .i_tuser      (i_s_axis_tuser[c]),
       .i_hold_limit (hold_limit),
-      .i_pair_limit (pair_limit),
       .o_wr_req     (o_wr_req[c]),
       .o_wr_banks   (o_wr_banks[c]),
       .i_wr_grant   (i_wr_grant[c]),

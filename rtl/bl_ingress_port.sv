@@ -1,6 +1,6 @@
 module bl_ingress_port #(
   parameter int unsigned CHANNEL   = 0,
-  parameter int unsigned PAIR_WAIT = 4
+  parameter int unsigned PAIR_WAIT = 5
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -13,7 +13,6 @@ module bl_ingress_port #(
   input  logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_tuser,
 
   input logic [7:0] i_hold_limit,
-  input logic [7:0] i_pair_limit,
 
   output logic                            o_wr_req,
   output logic [bl_pkg::SEGBUF_BANKS-1:0] o_wr_banks,
@@ -245,9 +244,10 @@ module bl_ingress_port #(
 
   assign inflight_nxt = inflight_r + 2'(decided) - 2'(desc_push_r);
 
-  // age of a head beat that has no partner yet
+  // age of a head beat that has no partner yet; a hold-timer close leaves the
+  // beat in place, so its age carries over to the next segment's timer
   always_comb begin
-    if (go || !valid_nxt[head_nxt]) begin
+    if ((go && !plan_r.close_only) || !valid_nxt[head_nxt]) begin
       wait_count_nxt = '0;
     end else if (wait_count_r == WAIT_WIDTH'(PAIR_WAIT)) begin
       wait_count_nxt = wait_count_r;
@@ -319,8 +319,7 @@ module bl_ingress_port #(
     // a lone beat that leaves the tail inside a word waits a little for a
     // partner, so sparse sources need about one bank write per two beats
     lone = !second_valid && !head_last && head_count != '0 && head_end != 3'd0
-        && next_state.wait_count < WAIT_WIDTH'(PAIR_WAIT)
-        && !(next_state.seg_len != '0 && next_state.hold_count >= i_pair_limit);
+        && next_state.wait_count < WAIT_WIDTH'(PAIR_WAIT);
 
     case (words)
       2'd1:    span = 4'b0001;
@@ -367,9 +366,7 @@ module bl_ingress_port #(
           + (OP_BYTES_WIDTH + 2)'(2 * AXIS_KEEP_WIDTH - 1);
     need = (PTR_WIDTH + 1)'(reach >> 3);
     used = next_state.tail[TAIL_WIDTH-1:3] - i_region_head;
-    tready_nxt = !(&valid_nxt)
-               && ({1'b0, used} + need <= REGION_LIMIT)
-               && !next_state.desc_room[2] && next_state.desc_room[1:0] != 2'd0;
+    tready_nxt = !(&valid_nxt) && ({1'b0, used} + need <= REGION_LIMIT);
   end
 
   // descriptor pipeline, pushed two cycles after the decision to line up
