@@ -122,6 +122,7 @@ def draw(args):
         rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number), "kind": kind,
                      "old": text.strip(), "new": mutate(text).strip(), "test": UNIT_TESTS[unit]})
         next_id += 1
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
         writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
