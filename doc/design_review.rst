@@ -69,8 +69,8 @@ First review
      - high
      - TIME ranks below new DATA with a bounded wait, the queueing budget is
        25 cycles, and two pipeline stages were removed.
-     - ``make top`` test ``latency``. Open: it measures 83 cycles (see the
-       README), and no frame pulse is placed in the burst yet.
+     - ``make top`` test ``latency`` (worst beat within the target, see the
+       README). Open: no frame pulse is placed in the burst yet.
    * - 7
      - Synchronized channels with equal tails all write one segment-buffer
        bank.
@@ -78,7 +78,8 @@ First review
      - Word ``k`` of channel ``c`` lies in bank ``(k + c) mod 4``.
      - ``make unit-segbuf_alloc`` (equal tails on all 16 channels); ``make
        top`` test ``latency`` requires that no paced source sees TREADY low.
-       Open: that test still fails.
+       Open: that check still fails for one or two cycles per sample period,
+       because all 16 two-beat writes are requested in the same cycle.
    * - 8
      - The cell budget cannot hold the storage the plan needs when every flop
        has a hold multiplexer.
@@ -99,7 +100,7 @@ First review
        ports) need 4.9 lane operations per cycle.
      - high
      - A lane operation takes both beats of a skid buffer.
-     - ``make top`` test ``sparse_samples``. Open: it still fails.
+     - ``make top`` test ``sparse_samples``.
    * - 11
      - The recovered frame pulse is off by half the path asymmetry.
      - medium
@@ -162,8 +163,7 @@ Second review
      - high
      - When the head beat alone brings the tail to a word boundary, only that
        beat is taken.
-     - ``make top`` test ``sparse_samples``. Open: it still fails on
-       backpressure.
+     - ``make top`` test ``sparse_samples``.
    * - 6
      - A side in low power is not woken by received DATA and never
        acknowledges it, so the peer replays and retrains after every idle
