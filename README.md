@@ -59,12 +59,22 @@ with the ASAP7 platform.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 91.6% | `make top` (test `efficiency`) |
-| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 83 cycles (mean 48) | `make top` (test `latency`) |
-| rate set of four channels at 1,433 bytes per 256 cycles | each at its rate | 1,549 to 1,564 | `make top` (test `rate_quad`) |
-| rate set of five channels at 1,100 bytes per 256 cycles | each at its rate | 1,234 to 1,403 | `make top` (test `rate_five`) |
-| other channels' throughput with one egress port stalled | 20 bytes per cycle | 24.9 | `make top` (test `stalled_egress`) |
-| standard cells, SRAM macros excluded, every feature built | below 40,000 | 126,088 | `make synth` |
+| payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 92.1% | `make top` (test `efficiency`) |
+| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 74 cycles (mean 45.6) | `make top` (test `latency`) |
+| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,556 to 1,564 | `make top` (test `rate_quad`) |
+| five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,316 to 1,382 | `make top` (test `rate_five`) |
+| other channels' throughput with one egress port stalled | 20 bytes per cycle | 25.3 | `make top` (test `stalled_egress`) |
+| 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure | passes | `make top` (test `sparse_samples`) |
+| read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
+| link message model and transmit pipeline model | no error | no error | `make model` |
+| standard cells, SRAM macros excluded, every feature built | below 40,000 | 126,807 (earlier revision, see below) | `make synth` |
+| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | -2,529 ps (earlier revision, see below) | `make synth` |
+
+The synthesis figures come from a `make synth` run on an earlier revision of
+the RTL, before the CRC was rewritten as balanced parity trees and the
+segment-buffer read allocator was widened. They have not been measured on this
+revision yet. The worst paths were the receive CRC, the transmit CRC and the
+ingress write-allocation loop (see `doc/synthesis.rst`).
 
 ## Known issues
 
@@ -72,12 +82,18 @@ with the ASAP7 platform.
   resume from the peer's sequence number after a retrain, TIME flits, the
   AXI4-Lite register tunnel (every access completes with SLVERR) and
   low-power idle (`o_phy_lp_req` stays low).
-- Test `latency` fails: paced sources see TREADY low at ingress, and the
-  worst beat latency is 83 cycles against the target of 80.
-- Test `sparse_samples` fails: 16 sources of 4-byte samples at 0.31 beats per
-  cycle back up at ingress beyond the limit the test allows.
-- The design is 126,088 standard cells against the target of below 40,000.
-  The largest units are `bl_ingress`, `bl_flit_tx`, `bl_rxbuf` and
+- Test `latency` fails its check that no paced source ever sees TREADY low.
+  When all 16 paced sources present in the same cycle, every port asks for its
+  two-beat write at once and half of them wait one or two cycles. The worst
+  beat latency (74 cycles) is within the target.
+- The design is about three times the target of below 40,000 standard
+  cells. The largest units are `bl_ingress`, `bl_flit_tx`, `bl_rxbuf` and
   `bl_flit_rx`.
+- Setup timing at 400 MHz fails before placement (worst -2,529 ps on the
+  earlier revision).
+- Only the planted faults of `bl_segbuf` and `bl_rxbuf` (5 of 30) run in CI.
+  The other 25 need a top-level build each and run with `make mutants-all`;
+  a partial run found row 4 (a tunnel path of `bl_sched`) surviving, because
+  no test carries tunnel traffic yet.
 - Coverage is not measured yet.
 - Design review rows marked open in `doc/design_review.rst` have no test yet.
