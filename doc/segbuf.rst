@@ -56,12 +56,29 @@ tail by ``ceil(L / 8)`` words (a zero-length segment does not move it).
 Write allocator
 ---------------
 
-Each requesting port asks for a set of one to three banks. The allocator runs
-one rotating-priority arbiter per bank over all ports, and a port is granted
-when it wins every bank of its set. The priority pointer advances by one port
-every cycle. The path from the ``bl_ingress`` request registers is an AND
-with the bank set, one 16-port priority chain and a four-input AND, and the
-result goes back to registers in ``bl_ingress``.
+Each requesting port asks for a set of one to three banks. The allocator
+visits the ports in a rotating order that starts at the priority pointer and
+grants a port when none of its banks has been taken by a port granted earlier
+in that order. A port that cannot be served leaves its banks to the ports
+behind it. The pointer is port 0 after reset and advances by one port every
+cycle.
+
+The order is built without a serial chain over the ports. The requests and
+bank sets are rotated by the pointer in a logarithmic shifter, so the pointer
+port comes first, and the rotated ports are split into groups of four. For
+every group and each of the 16 possible sets of banks taken ahead of it, the
+grants of the group and the set it passes on are computed in parallel. Inside
+a group a port is granted when it requests, its set misses the incoming taken
+set, and it shares no bank with a port granted before it in the group. The
+first group starts with no bank taken, and each later group picks its grants
+and outgoing set with a 16-way select on the set passed on by the group ahead
+of it. The grants are then rotated back to port order. With fewer than 16
+ports the last group is padded with ports that never request.
+
+The longest path runs from the ``bl_ingress`` request registers through the
+shifter, the first group, three 16-way selects and the reverse shifter, and
+ends at registers in ``bl_ingress``. The result is exactly that of visiting
+the ports one at a time in the rotated order.
 
 Granted ports hold disjoint bank sets, so no bank is granted twice, and at
 most four ports are granted. The lane of a port is the lowest bank of its set,
@@ -70,9 +87,7 @@ set, not on the grant.
 
 A port that keeps its request asserted is granted within ``NUM_CHANNELS``
 cycles (16 in the full build). In the cycle in which the pointer reaches that
-port it wins every bank it asks for. The arbiter makes a single pass, so a
-port that loses one bank still holds its other banks against lower-priority
-ports in that cycle.
+port it comes first in the order and finds every bank free.
 
 Read window and allocator
 -------------------------
@@ -139,8 +154,8 @@ Assertions
    * - module
      - assertion
    * - ``bl_segbuf_wr_alloc``
-     - a request names one to three banks, no bank twice, no lane twice, one
-       winner per bank, grant within ``NUM_CHANNELS`` cycles
+     - a request names one to three banks, grant only with a request, no bank
+       twice, no lane twice, grant within ``NUM_CHANNELS`` cycles
    * - ``bl_segbuf_rd_alloc``
      - push only when ready, length 1 to 56, channel in range, no bank twice,
        banks only of the next words up to the last, taken in word order
@@ -214,8 +229,15 @@ left ungranted for a fourth cycle (a wait counter per entry). The engine is
        the last word), RTL assertions off
      - each caught by the proof and by the testbench on seeds 1 and 2
    * - Yosys and ABC synthesis of the unit alone on the ASAP7 RVT cells
-     - about 4,800 cells, 951 of them flops, RAM macros excluded
+     - about 6,300 cells, 951 of them flops, RAM macros excluded
+   * - write grants and lanes compared every cycle with a model that visits
+       the ports one at a time in the rotated order, 2,000,000 random cycles
+       on each of seeds 1 to 3 at 16 channels and seeds 21 and 22 at 2
+     - identical
+   * - Yosys ``synth -noabc`` and ``ltp -noff`` of ``bl_segbuf_wr_alloc``
+       alone at 16 channels
+     - 31 levels, 2,489 cells
 
 Under saturated random traffic, with four or more ports requesting and lane
 operations that need two banks on average, the write allocator grants about
-1.5 ports per cycle.
+2.2 ports per cycle.
