@@ -98,7 +98,10 @@ After reset and after ``i_flush``, ``o_ack_seq`` is ``2^SEQ_WIDTH - 1``
 A NAK event sets ``o_nak_pending`` only if no NAK has been raised since the
 last flit accepted in order. ``o_nak_pending`` then stays high until
 ``i_nak_sent``. A NAK event in the same cycle as ``i_nak_sent`` keeps it
-high.
+high. Every in-order acceptance re-arms the NAK, so the next error event
+raises ``o_nak_pending`` again. A NAK that is still pending when a flit is
+accepted is sent anyway. The transmitter then replays from the newer ack,
+which costs duplicates but loses nothing.
 
 Unpacking
 ---------
@@ -216,6 +219,9 @@ Assertions
      - a checked flit is accepted, ahead, duplicate or bad, at most one
    * - ``a_pending_needs_event``
      - ``o_nak_pending`` rises only after a NAK event
+   * - ``a_accept_rearms_nak``, ``a_error_raises_nak``
+     - an in-order acceptance re-arms the NAK, and an error event while
+       armed raises ``o_nak_pending``
    * - ``a_good_or_bad``
      - no flit is both good and bad
    * - ``a_queue_overflow``
@@ -229,6 +235,16 @@ Assertions
      - a continuation piece always ends its segment
    * - ``a_item_in_flit``, ``a_count_range``
      - unpacker offsets and queue count stay in range
+
+Verification
+------------
+
+Besides the top-level tests, the receiver runs in ``make unit-gbn`` against
+``bl_flit_tx`` on both the forward and the return path, with random and
+chosen CRC errors, lost NAKs, corrupted ACK-only flits, bursts of three-piece
+flits and retrains. The testbench checks the delivered segment stream against
+the granted one and the TIME fields against what was sent, and every
+assertion above is on. The transmitter document lists the phases.
 
 Area
 ----

@@ -1,11 +1,13 @@
 Flit transmitter
 ================
 
-``bl_flit_tx`` turns granted segments into DATA flits and adds the INIT and
-ACK flits of the link. It plans where every segment goes in the payload byte
-stream, reads stream segment data from the segment buffer, assembles each flit
-in a small ring of flit buffers, writes every new DATA flit to the replay
-store and sends the two beats with the CRC computed across them.
+``bl_flit_tx`` turns granted segments into DATA flits and adds the INIT, ACK
+and TIME flits of the link. It plans where every segment goes in the payload
+byte stream, reads stream segment data from the segment buffer, assembles each
+flit in a small ring of flit buffers, writes every new DATA flit to the replay
+store and sends the two beats with the CRC computed across them. It holds the
+transmit side of go-back-N and replays unacknowledged flits from the replay
+store.
 
 .. list-table:: Submodules
    :header-rows: 1
@@ -23,9 +25,11 @@ store and sends the two beats with the CRC computed across them.
    * - ``bl_flit_tx_crc``
      - the CRC over the two beats
    * - ``bl_flit_tx_replay``
-     - sequence numbers, the acknowledgment window and the replay store
+     - sequence numbers, the acknowledgment window, the replay store and its
+       port schedule, the replay pointer, timer and limit
    * - ``bl_flit_tx``
-     - slot choice, headers, INIT and ACK payloads, piece debt, PHY register
+     - slot choice, headers, INIT, ACK and TIME payloads, piece debt, PHY
+       register
 
 Pipeline
 --------
@@ -65,10 +69,18 @@ high. The first of these that applies is sent:
 
 #. INIT, once for every ``i_init_req`` pulse, answered by an ``o_init_sent``
    pulse in the cycle its beat 0 is on the port.
-#. DATA, when the oldest flit buffer is complete, ``i_link_state`` is ACTIVE
-   and fewer than ``2^(SEQ_WIDTH-1)`` DATA flits are unacknowledged.
+#. TIME, while ACTIVE, when ``i_time_req`` has waited 32 flit slots.
+#. A replayed DATA flit, while ACTIVE, when its even row has been read and the
+   piece debt allows it.
+#. A new DATA flit, while ACTIVE with no replay pending, when the oldest flit
+   buffer is complete, fewer than ``2^(SEQ_WIDTH-1)`` DATA flits are
+   unacknowledged and the piece debt allows it.
+#. TIME, while ACTIVE, when ``i_time_req`` is high.
 #. ACK, while ACTIVE, when the header has news or the refresh period has
    passed.
+
+Neither kind of DATA flit starts in the cycle of ``i_resume``, because the
+resume moves the replay pointer in that cycle.
 
 Header news is an ack that changed since the last header (``i_rx_ack_seq``),
 a pending NAK, an ``i_rx_ack_resend`` pulse not yet answered by a flit, or a
@@ -78,9 +90,11 @@ refresh counter runs while ACTIVE and requests an ACK flit once it reaches
 
 Every header takes ack, nak and the credit field in the cycle before beat 0.
 ``o_rx_nak_sent`` pulses in the cycle the beat 0 of a flit with nak set is on
-the port. The credit class is the next class after the one sent last whose
-count differs from the value last sent for it, or the next class in order when
-none differs. An ACK or INIT flit marks the whole vector as sent.
+the port. A replayed flit gets a fresh header like any other, so only its
+kind, seq and payload come from the replay store. The credit class is the next
+class after the one sent last whose count differs from the value last sent for
+it, or the next class in order when none differs. An ACK or INIT flit marks the
+whole vector as sent.
 
 .. list-table:: Control payloads
    :header-rows: 1
@@ -95,6 +109,10 @@ none differs. An ACK or INIT flit marks the whole vector as sent.
        ``i_rx_ack_seq + 1`` modulo ``2^SEQ_WIDTH``, bytes 2 to 12 are the
        reservations, pool, pool cap and tunnel depths, bytes 13 to 46 the credit
        vector, the rest zero
+   * - TIME
+     - bytes 0 to 7 ``i_time_msg.frame_time``, bytes 8 to 15 the transmit
+       stamp, bytes 16 to 23 ``i_time_msg.measure``, byte 24 bit 0
+       ``i_time_msg.measure_valid``, the rest zero
 
 Payload bytes 0 to 27 of an ACK or INIT flit are taken in the cycle before
 beat 0 and bytes 28 to 55 in the cycle before beat 1.
@@ -177,9 +195,15 @@ carries the number with the upper bits zero. An ack on ``i_peer_ack_valid`` is
 taken only when it lies inside the outstanding window, and it is cumulative.
 
 The piece debt rises by the piece count minus two for every DATA flit sent,
-falls by two for every other flit and by one for every cycle without a beat,
-floored at zero. A cycle without a beat is half an empty slot, so this matches
-the slot rule when flits are not aligned to even cycles.
+new or replayed, falls by two for every other flit and by one for every cycle
+without a beat, floored at zero. A cycle without a beat is half an empty slot,
+so this matches the slot rule when flits are not aligned to even cycles.
+
+A DATA flit, new or replayed, starts only when the debt plus its piece count
+is at most three, so the debt never passes one. Otherwise it waits, and the
+slot carries another kind or stays empty. The planner closes new flits early
+so that they normally fit, but a replay sent between planning and sending can
+raise the debt, so new flits are checked as well.
 
 Replay store
 ------------
@@ -212,32 +236,220 @@ modulo ``2^(SEQ_WIDTH-1)``.
 
 Unused bits are written as zero.
 
+Replay
+------
+
+The replay unit keeps three sequence numbers of ``SEQ_WIDTH`` bits: the next
+new number, the base (the oldest unacknowledged flit) and the replay pointer.
+A replay is pending while the pointer differs from the next new number. A new
+DATA flit is sent only when no replay is pending, and it advances both the
+next number and the pointer.
+
+An ack on ``i_peer_ack_valid`` is cumulative and is taken when ``ack + 1``
+lies between the base and the next new number, both included. Any other ack is
+ignored, nak bit included. A taken ack that moves the base past the replay
+pointer moves the pointer to the base, so flits that were acknowledged while
+waiting are not replayed.
+
+.. list-table:: Replay triggers
+   :header-rows: 1
+
+   * - trigger
+     - condition
+   * - NAK
+     - a taken ack with nak set, with flits still unacknowledged after it
+   * - timer
+     - the timer reaches ``i_replay_timeout``, with flits unacknowledged and
+       no replay pending
+
+A trigger moves the replay pointer to the base, which abandons any replay in
+progress, and pulses ``o_replay`` one cycle later. A NAK that leaves nothing
+unacknowledged (a corrupted ACK or TIME flit, for example) starts no replay and
+is not counted.
+
+The timer counts cycles while the link is ACTIVE with ``i_tx_enable`` high,
+flits are unacknowledged and no replay is pending. It restarts from zero on
+ack progress, on every trigger, on resume and whenever it stops counting, so
+a replay in progress is given a full period after it ends.
+
+Limit
+~~~~~
+
+A replay counter is cleared on ack progress and counts the replays started
+since. A trigger that finds the counter at ``i_replay_limit`` starts no replay.
+It pulses ``o_replay_limit`` instead and clears the counter, and ``bl_link``
+retrains. With the default limit of 4, four replays are sent and the fifth
+trigger without progress retrains the link. A limit of zero retrains on the
+first trigger.
+
+Resume
+~~~~~~
+
+``i_resume`` is taken when ``i_resume_seq`` lies between the base and the next
+new number, both included. The base and the replay pointer move to
+``i_resume_seq``, the timer and the replay counter are cleared, and everything
+from there to the last new flit is replayed. Nothing is lost, because the
+store still holds every unacknowledged flit. A resume outside that range is
+ignored. ``o_replay`` does not pulse for a resume.
+
+Replay store port
+~~~~~~~~~~~~~~~~~
+
+The store is the single-port 64 x 256 ``bl_ram_1rw`` with one cycle of read
+latency. Each cycle the port does at most one of these, in this order:
+
+.. list-table::
+   :header-rows: 1
+
+   * - access
+     - cycle
+   * - write the even row of a new flit
+     - its slot cycle
+   * - write the odd row of a new flit
+     - its beat 1 cycle
+   * - read the odd row of a replayed flit
+     - its slot cycle, for beat 1 in the next cycle
+   * - read the even row at the replay pointer
+     - any other cycle with a replay pending while ACTIVE
+
+A replayed flit can start only in the cycle after its even row was read, when
+the pointer has not moved since. The header seq, the piece count for the debt
+check and payload bytes 0 to 27 then come straight from the RAM output. The
+even row of the next replayed flit is read in the beat 1 cycle of the one
+before, so a replay runs back to back. The first replayed flit after a new DATA
+flit starts one cycle late, because the beat 1 cycle of the new flit writes the
+store. A slot that is given to another kind of flit, or lost to the debt,
+simply reads the even row again.
+
+Read data is used only in the cycle after its read, so the design does not
+depend on the RAM holding its output across writes.
+
+TIME flits
+----------
+
+With ``TIME_EN`` set, a TIME flit is sent for ``i_time_req``, which must stay
+high until ``o_time_sent`` and fall in the next cycle. TIME ranks below new
+DATA, but a request that has waited 32 flit slots while ACTIVE takes the next
+slot ahead of replays and new DATA. TIME flits carry seq zero, are never
+written to the replay store and are not counted in the window.
+
+The transmit stamp is the value of ``i_time`` in the cycle beat 0 is on
+``o_phy_tx_data``. ``i_time`` advances by one every cycle, so a register loads
+``i_time + 2`` every cycle and holds the stamp in the slot cycle. The CRC sees
+it as a registered value. ``o_time_sent`` pulses in the cycle beat 0 is on the
+port, with the stamp on ``o_time_stamp``. With ``TIME_EN`` clear, no TIME flit
+is sent, ``o_time_sent`` is low and ``o_time_stamp`` is zero.
+
 Flush and idle
 --------------
 
 ``i_flush`` empties the planner and the ring, sets the next sequence number to
-zero with nothing outstanding, clears the piece debt and the credit-news state.
-A flit whose beat 0 is already on the port still sends its beat 1 unchanged.
-Reads pushed before the flush may still return words. They are dropped until
-``i_rd_idle`` has been high for four cycles. Grants to be placed wait for
-that, while discard grants are taken at once.
+zero with nothing outstanding, ends any replay, clears the piece debt, the
+replay timer and counter and the credit-news state. A flit whose beat 0 is
+already on the port still sends its beat 1 unchanged. Reads pushed before the
+flush may still return words. They are dropped until ``i_rd_idle`` has been
+high for four cycles. Grants to be placed wait for that, while discard grants
+are taken at once.
 
 ``o_tx_idle`` is high when no DATA flit is unacknowledged, no flit buffer is in
 use, the read window is idle, no INIT is pending, no beat 1 is due and the
 header has no news.
 
-Not built yet
--------------
+Assertions
+----------
 
-The go-back-N replay is not built. ``o_replay`` and ``o_replay_limit`` are held
-low, and ``i_peer_nak``, ``i_replay_timeout`` and ``i_replay_limit`` are not
-used. The replay store is written but never read. On ``i_resume`` the
-outstanding flits are taken as delivered only when ``i_resume_seq`` equals the
-next new sequence number. Any other resume is ignored, so flits lost in a
-retrain are not resent.
+.. list-table::
+   :header-rows: 1
 
-TIME flits are not built. ``o_time_sent`` is low, ``o_time_stamp`` is zero and
-``i_time``, ``i_time_req`` and ``i_time_msg`` are not used.
+   * - name
+     - property
+   * - ``beats_back_to_back``, ``no_start_in_beat1``
+     - beat 1 follows every slot, and no slot starts in a beat 1 cycle
+   * - ``one_flit_source``
+     - at most one kind of flit starts in a slot
+   * - ``debt_after_data_flit``, ``debt_limit``
+     - a DATA flit never raises the debt above one
+   * - ``data_only_active``, ``time_only_when_built``
+     - DATA flits only while ACTIVE, TIME flits only with ``TIME_EN``
+   * - ``window_bound``, ``no_send_on_full_window``
+     - at most ``2^(SEQ_WIDTH-1)`` flits unacknowledged
+   * - ``replay_ptr_in_window``, ``new_data_only_without_replay``
+     - the pointer stays between the base and the next number, and new flits
+       wait for a replay to end
+   * - ``replay_start_needs_read``, ``replay_reads_own_flit``
+     - a replay starts only on a fresh even-row read, and the row holds the
+       seq at the pointer
+
+Verification
+------------
+
+``make unit-gbn`` links this unit to ``bl_flit_rx`` in both directions
+through a channel model with a fixed latency (3 to 24 cycles, from the seed)
+and single-bit flips on chosen or random beats. The return path is a second
+``bl_flit_tx`` and ``bl_flit_rx`` that send no DATA. A behavioural scheduler
+and segment-buffer model feed the transmitter, and the delivered pieces are
+checked against the granted segment stream, header and bytes, exactly once
+and in order. Each seed runs these phases in turn:
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - errors
+   * - clean
+     - none
+   * - rates
+     - random flips at 0.2 %, 2 % and 10 % of beats A to B, with 0.2 % to 5 %
+       back
+   * - ACK flits
+     - single corrupted ACK-only flits in both directions, with little data
+       in flight
+   * - lost NAK
+     - every return flit with nak set corrupted, so only the timer recovers
+   * - wrap
+     - errors on the flits just before seq 0, so replays cross the wrap
+   * - three pieces
+     - segments of 8 to 14 bytes, so most flits have three pieces, with
+       chosen and random errors inside the bursts
+   * - limit
+     - every beat A to B corrupted until ``o_replay_limit``, which must come
+       after exactly ``i_replay_limit`` replays without progress, then a
+       retrain and resume
+   * - resume
+     - retrains in mid-traffic with a real INIT exchange, resume from the
+       peer's expected number, 0.5 % errors both ways
+   * - short timer
+     - 1 % flips A to B with a replay timeout below the round trip and a
+       limit of 1 to 4, so timer replays meet acks and NAKs in flight
+   * - time
+     - none, TIME requests at saturation
+
+TIME requests arrive throughout. The testbench compares the stamp on the
+wire and on ``o_time_stamp`` with its own cycle counter in the cycle beat 0
+leaves, checks the other payload fields at both ends, and checks that every
+request waited at most 72 cycles. It also checks that the credit vectors
+converge in both directions and that replays crossed the wrap and included
+three-piece flits. The receiver's flit queue assertion stays on throughout.
+
+.. list-table:: Runs with the replay built
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make unit-gbn``, seeds 1 to 4
+     - pass, about 50,000 cycles and 12,000 segments per seed
+   * - the same testbench, seeds 5 to 16 run by hand
+     - pass
+   * - ``make top``
+     - every test that passed before still passes
+   * - ``make lint`` and ``make elab``, all five builds
+     - clean
+
+Faults planted by hand in a copy of the unit were caught: replay from the
+base plus one, no replay timer, replays that ignore the piece debt, and a
+transmit stamp one cycle early. A replayed header with a stale ack was not
+caught, because the return path sends no DATA and its ack never changes.
+Synthesis, timing and the formal go-back-N proof were not run on this logic.
 
 Known limits
 ------------
@@ -255,4 +467,11 @@ bytes.
 Yosys maps the unit to about 26,500 ASAP7 cells (replay store macro excluded).
 The assembly ring with its write network takes about 16,300 of them, the two
 CRC instances about 4,400 and the credit field about 1,900. This is well above
-the share of the adapter budget planned for the unit.
+the share of the adapter budget planned for the unit. These figures were taken
+before the replay control and TIME flits were added, which have not been
+synthesized yet.
+
+A replayed flit takes its seq, piece count and first payload half from the
+RAM output in its slot cycle, and they pass through the slot choice, the
+header and the beat 0 CRC before the PHY register. This is the longest path
+expected in the unit and has not been timed.

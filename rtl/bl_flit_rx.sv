@@ -394,6 +394,13 @@ module bl_flit_rx #(
       nak_raise
   ));
 
+  a_accept_rearms_nak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |=> !nak_block_r);
+
+  a_error_raises_nak :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ((check_valid_r && !crc_good) || ahead) && !nak_block_r && !i_flush |=> o_nak_pending);
+
   a_good_or_bad :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_crc_error && o_peer_ack_valid));
 `endif

@@ -76,10 +76,12 @@ module bl_flit_tx #(
   localparam int unsigned HDR_LANE_BYTES = SEG_HDR_BYTES + TUNNEL_SEG_BYTES;
   localparam int unsigned INIT_CREDIT_BYTE = 13;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     SRC_DATA,
+    SRC_REPLAY,
     SRC_ACK,
-    SRC_INIT
+    SRC_INIT,
+    SRC_TIME
   } source_e;
 
   if (NUM_CHANNELS == 0 || NUM_CHANNELS > MAX_CHANNELS) begin : g_bad_channels
@@ -196,6 +198,13 @@ module bl_flit_tx #(
   logic window_full;
   logic window_empty;
   logic send_data;
+  logic send_replay;
+  logic link_ready;
+  logic replay_pending;
+  logic replay_ready;
+  logic [WIRE_SEQ_WIDTH-1:0] replay_seq;
+  logic [1:0] replay_pieces;
+  logic [HALF_WIDTH-1:0] replay_half;
   logic [HALF_WIDTH-1:0] half;
 
   bl_flit_tx_replay #(
@@ -204,6 +213,7 @@ module bl_flit_tx #(
     .i_clk           (i_clk),
     .i_rst_n         (i_rst_n),
     .i_flush         (i_flush),
+    .i_link_ready    (link_ready),
     .i_data_start    (send_data),
     .i_data_beat1    (tx_busy),
     .i_pieces        (tx_pieces),
@@ -211,15 +221,27 @@ module bl_flit_tx #(
     .o_seq           (seq),
     .o_window_full   (window_full),
     .o_window_empty  (window_empty),
+    .i_replay_start  (send_replay),
+    .o_replay_pending(replay_pending),
+    .o_replay_ready  (replay_ready),
+    .o_replay_seq    (replay_seq),
+    .o_replay_pieces (replay_pieces),
+    .o_replay_half   (replay_half),
     .i_peer_ack_valid(i_peer_ack_valid),
     .i_peer_ack      (i_peer_ack),
+    .i_peer_nak      (i_peer_nak),
     .i_resume        (i_resume),
-    .i_resume_seq    (i_resume_seq)
+    .i_resume_seq    (i_resume_seq),
+    .i_replay_timeout(i_replay_timeout),
+    .i_replay_limit  (i_replay_limit),
+    .o_replay        (o_replay),
+    .o_replay_limit  (o_replay_limit)
   );
 
   // credit field
   logic send_init;
   logic send_ack;
+  logic send_time;
   logic start;
   logic [CREDIT_CLASS_WIDTH-1:0] credit_class;
   logic [CREDIT_COUNT_WIDTH-1:0] credit_count;
@@ -230,7 +252,7 @@ module bl_flit_tx #(
     .i_rst_n       (i_rst_n),
     .i_flush       (i_flush),
     .i_local_credit(i_local_credit),
-    .i_sent_one    (send_data),
+    .i_sent_one    (send_data || send_replay || send_time),
     .i_sent_all    (send_init || send_ack),
     .o_class       (credit_class),
     .o_count       (credit_count),
@@ -242,15 +264,28 @@ module bl_flit_tx #(
   logic slot_free;
   logic ack_news;
   logic ack_due;
+  logic time_due;
+  logic time_urgent;
+  logic data_debt_ok;
+  logic replay_debt_ok;
+  logic sequenced_ok;
 
   assign link_active = i_link_state == LINK_ACTIVE;
+  assign link_ready = link_active && i_tx_enable;
   assign slot_free = !beat1_r && i_tx_enable;
   assign ack_news = (i_rx_ack_seq != ack_sent_r) || i_rx_nak_pending || resend_r || credit_news;
   assign ack_due = link_active && (ack_news || refresh_due_r);
+  assign data_debt_ok = ({1'b0, debt_r} + {1'b0, tx_pieces}) <= 3'd3;
+  assign replay_debt_ok = ({1'b0, debt_r} + {1'b0, replay_pieces}) <= 3'd3;
+
+  // the resume cycle moves the replay pointer, so no DATA flit starts in it
+  assign sequenced_ok = slot_free && !init_pend_r && link_active && !i_resume && !time_urgent;
   assign send_init = slot_free && init_pend_r;
-  assign send_data = slot_free && !init_pend_r && link_active && tx_ready && !window_full;
-  assign send_ack = slot_free && !init_pend_r && !send_data && ack_due;
-  assign start = send_init || send_data || send_ack;
+  assign send_replay = sequenced_ok && replay_ready && replay_debt_ok;
+  assign send_data = sequenced_ok && !replay_pending && tx_ready && !window_full && data_debt_ok;
+  assign send_time = slot_free && !init_pend_r && time_due && (time_urgent || !(send_replay || send_data));
+  assign send_ack = slot_free && !init_pend_r && !send_data && !send_replay && !send_time && ack_due;
+  assign start = send_init || send_data || send_replay || send_time || send_ack;
 
   // control payloads
   logic [FLIT_PAYLOAD_BYTES-1:0][7:0] ack_payload;
@@ -284,6 +319,79 @@ module bl_flit_tx #(
     init_payload[12] = {i_local_limits.tunnel_rsp_depth, i_local_limits.tunnel_req_depth};
   end
 
+  // time flits
+  logic [HALF_WIDTH-1:0] time_half;
+
+  if (TIME_EN) begin : g_time
+    localparam int unsigned WAIT_WIDTH = $clog2(TIME_SLOT_WAIT + 1);
+
+    logic [WAIT_WIDTH-1:0] wait_r;
+    logic [TIME_WIDTH-1:0] stamp_ahead_r;
+    logic sent_r;
+    logic [TIME_WIDTH-1:0] stamp_r;
+    logic [HALF_BYTES-1:0][7:0] payload;
+
+    // beat 0 leaves one cycle after the slot, and i_time counts every cycle
+    always_ff @(posedge i_clk) begin
+      stamp_ahead_r <= i_time + TIME_WIDTH'(2);
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n || i_flush) begin
+        wait_r <= '0;
+      end else if (!i_time_req || send_time) begin
+        wait_r <= '0;
+      end else if (slot_free && link_active && wait_r != WAIT_WIDTH'(TIME_SLOT_WAIT)) begin
+        wait_r <= wait_r + 1'b1;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        sent_r <= 1'b0;
+      end else begin
+        sent_r <= send_time;
+      end
+    end
+
+    always_ff @(posedge i_clk) begin
+      if (send_time) begin
+        stamp_r <= stamp_ahead_r;
+      end
+    end
+
+    always_comb begin
+      payload = '0;
+      payload[7:0] = i_time_msg.frame_time;
+      payload[15:8] = stamp_ahead_r;
+      payload[23:16] = i_time_msg.measure;
+      payload[24] = {7'd0, i_time_msg.measure_valid};
+    end
+
+    assign time_due = link_active && i_time_req;
+    assign time_urgent = time_due && (wait_r == WAIT_WIDTH'(TIME_SLOT_WAIT));
+    assign time_half = beat1_r ? '0 : payload;
+    assign o_time_sent = sent_r;
+    assign o_time_stamp = stamp_r;
+
+    // the transmit stamp is made here, not taken from the message
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic [TIME_WIDTH-1:0] unused_stamp;
+    assign unused_stamp = i_time_msg.tx_stamp;
+    /* verilator lint_on UNUSEDSIGNAL */
+  end else begin : g_no_time
+    assign time_due = 1'b0;
+    assign time_urgent = 1'b0;
+    assign time_half = '0;
+    assign o_time_sent = 1'b0;
+    assign o_time_stamp = '0;
+
+    /* verilator lint_off UNUSEDSIGNAL */
+    logic unused_time;
+    assign unused_time = ^{i_time, i_time_req, i_time_msg};
+    /* verilator lint_on UNUSEDSIGNAL */
+  end
+
   // half-flit source
   source_e source;
   logic [HALF_WIDTH-1:0] init_half;
@@ -294,6 +402,10 @@ module bl_flit_tx #(
       source = kind_r;
     end else if (send_init) begin
       source = SRC_INIT;
+    end else if (send_time) begin
+      source = SRC_TIME;
+    end else if (send_replay) begin
+      source = SRC_REPLAY;
     end else if (send_data) begin
       source = SRC_DATA;
     end else begin
@@ -302,9 +414,11 @@ module bl_flit_tx #(
     init_half = beat1_r ? init_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : init_payload[HALF_BYTES-1:0];
     ack_half = beat1_r ? ack_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : ack_payload[HALF_BYTES-1:0];
     case (source)
-      SRC_DATA: half = data_half;
-      SRC_INIT: half = init_half;
-      default:  half = ack_half;
+      SRC_DATA:   half = data_half;
+      SRC_REPLAY: half = replay_half;
+      SRC_INIT:   half = init_half;
+      SRC_TIME:   half = time_half;
+      default:    half = ack_half;
     endcase
   end
 
@@ -314,11 +428,16 @@ module bl_flit_tx #(
   always_comb begin
     header = '0;
     case (source)
-      SRC_DATA: header.kind = KIND_DATA;
-      SRC_INIT: header.kind = KIND_INIT;
-      default:  header.kind = KIND_ACK;
+      SRC_DATA, SRC_REPLAY: header.kind = KIND_DATA;
+      SRC_INIT:             header.kind = KIND_INIT;
+      SRC_TIME:             header.kind = KIND_TIME;
+      default:              header.kind = KIND_ACK;
     endcase
-    header.seq = (source == SRC_DATA) ? WIRE_SEQ_WIDTH'(seq) : '0;
+    if (source == SRC_DATA) begin
+      header.seq = WIRE_SEQ_WIDTH'(seq);
+    end else if (source == SRC_REPLAY) begin
+      header.seq = replay_seq;
+    end
     header.ack = i_rx_ack_seq;
     header.nak = i_rx_nak_pending;
     header.credit_class = credit_class;
@@ -370,9 +489,9 @@ module bl_flit_tx #(
   // piece debt, one piece drained per idle cycle
   always_comb begin
     logic [2:0] sum;
-    sum = {1'b0, debt_r} + {1'b0, tx_pieces};
+    sum = {1'b0, debt_r} + {1'b0, send_replay ? replay_pieces : tx_pieces};
     debt_nxt = debt_r;
-    if (send_data) begin
+    if (send_data || send_replay) begin
       debt_nxt = (sum > 3'd2) ? 2'(sum - 3'd2) : 2'd0;
     end else if (start) begin
       debt_nxt = '0;
@@ -432,21 +551,9 @@ module bl_flit_tx #(
   assign o_init_sent = init_sent_r;
   assign o_tx_idle = plan_idle && window_empty && i_rd_idle && !beat1_r && !init_pend_r && !ack_news;
 
-  // replay and time transfer outputs, not built yet
-  assign o_replay = 1'b0;
-  assign o_replay_limit = 1'b0;
-  assign o_time_sent = 1'b0;
-  assign o_time_stamp = '0;
-
-  // the replay timer and time transfer inputs wait for those features
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic unused_inputs;
-  assign unused_inputs = ^{TIME_EN, i_time, i_time_req, i_time_msg, i_peer_nak, i_replay_timeout, i_replay_limit};
-  /* verilator lint_on UNUSEDSIGNAL */
-
 `ifndef SYNTHESIS
   logic [2:0] debt_after_data;
-  assign debt_after_data = {1'b0, debt_r} + {1'b0, tx_pieces};
+  assign debt_after_data = {1'b0, debt_r} + {1'b0, send_replay ? replay_pieces : tx_pieces};
 
   beats_back_to_back :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -456,12 +563,18 @@ module bl_flit_tx #(
   data_pieces_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_data |-> tx_pieces != '0);
   debt_after_data_flit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_data |-> debt_after_data <= 3'd3);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      send_data || send_replay |-> debt_after_data <= 3'd3);
+  one_flit_source :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      $onehot0({send_init, send_data, send_replay, send_time, send_ack}));
+  time_only_when_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_time |-> TIME_EN);
   debt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r <= 2'd1);
   data_only_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      send_data |-> link_active && i_tx_enable);
+      send_data || send_replay |-> link_active && i_tx_enable);
 `endif
 
 endmodule
