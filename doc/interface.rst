@@ -458,14 +458,129 @@ credit news, ingress data, a tunnel access, a due TIME flit or a fall of
 Register tunnel
 ---------------
 
-Accesses on the AXI4-Lite subordinate port are sent to the far die in arrival
-order, up to four outstanding, and issued there in order on its AXI4-Lite
-manager port. Responses return in order. Every access has a timer
-(``TUNNEL_TIMEOUT`` cycles, default 4096). An access that times out, or that
-is outstanding when the peer is lost, completes with SLVERR (reads return
-zero). A response that arrives after its access was ended is dropped and
-counted (``CNT_TUNNEL_STALE``). With no tunnel built, or when the peer
-advertises none, every access completes with SLVERR at once.
+Accesses on the AXI4-Lite subordinate port are carried to the far die as
+request segments (channel 16) and issued there, in the same order, on its
+AXI4-Lite manager port. The far side returns one response segment (channel 17)
+per request, in request order, and the local side completes the accesses on B
+and R in the order their addresses were accepted.
+
+Up to four accesses are outstanding. An access is outstanding from the
+acceptance of its address until its response is raised on B or R.
+``o_s_axil_awready`` is low while a write address waits for its data or when
+four accesses are outstanding, and ``o_s_axil_arready`` is low while a read
+address waits to be queued or when four are outstanding. When only one more access can be accepted and a write
+address is taken, ``o_s_axil_arready`` is low in that cycle. ``o_s_axil_wready`` is low while a data beat waits for its address. A
+write is queued once both its address and its data have arrived, and a read
+accepted after a write address (or in the same cycle) is queued behind that
+write.
+
+Every access carries an 8-bit tag, taken from a counter that advances by one
+for every queued access and is reset only by ``i_rst_n``. A response segment
+is compared with the oldest access that was sent and has not ended. It
+completes that access when both its tag and its write bit match. Any other
+response segment is stale. It is dropped and counted (``CNT_TUNNEL_STALE``).
+
+Each access has a timer, loaded with ``TUNNEL_TIMEOUT`` (default 4096) when
+the access is queued. An access that has no response when its timer reaches
+zero ends with SLVERR, and a read that ends this way returns zero. It is
+counted (``CNT_TUNNEL_TIMEOUT``) and sets IRQ_STATUS bit 7. A request that
+had not yet been sent is withdrawn and never reaches the far die. Because
+accesses end in order, an access whose timer expires while an older one is
+still waiting ends right after the older one. With an unchanged
+``TUNNEL_TIMEOUT`` this never happens. A value of zero ends every access one
+cycle after it is queued. A late response to an access that timed out is
+stale. A response that arrives in the cycle its access expires completes the
+access normally. A request that is sent in the cycle its timer expires counts
+as sent, so it ends with SLVERR in the next cycle and its response is stale.
+
+While the link is not ACTIVE, queued accesses wait and their timers run. An
+access that is outstanding across a retrain completes normally if its response
+arrives before its timer expires.
+
+When the peer is lost (a peer reset or a link restart) every outstanding
+access that was queued before that cycle ends with SLVERR, without counting a
+timeout. Accesses queued later are sent once the link is ACTIVE again. On the
+far side the requests waiting in the receive queue are dropped. An access
+already raised on the manager port completes there, and its response is
+discarded together with every response that had not been sent, so no response
+of an old access can answer a new one.
+
+When the peer advertises no tunnel in its INIT (``LINK_STATUS`` bit 4 clear
+after the link has been ACTIVE) or the tunnel is not built, every access ends
+with SLVERR, reads return zero, nothing is sent, and the manager port stays
+idle. Before the first ACTIVE state the peer options are unknown, so accesses
+wait.
+
+On the manager port a write raises AWVALID and WVALID in the same cycle, and
+the next request is raised in the cycle after the last handshake of the
+previous one, without waiting for its response. Up to four issued accesses
+wait for responses. ``o_m_axil_bready`` and ``o_m_axil_rready`` are high
+whenever the instance is out of reset. The far subordinate may complete a read
+before an earlier write, and the responses are still returned in issue order.
+
+Tunnel credits follow the rules of `Credits`_. The request receive queue and
+the response receive side each advertise a depth of four. The class 32 count
+advances when a request leaves the receive queue for the manager port. The
+class 33 count advances for every response segment received, because a
+response is consumed in the cycle it arrives. Both counts restart at zero when
+the peer is lost.
+
+Tunnel segments carry sop and eop set, tuser and pool zero. Multi-byte fields
+are little-endian, so byte 2 of a request holds address bits 7:0.
+
+.. list-table:: Request segment (channel 16)
+   :header-rows: 1
+
+   * - byte
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - tag
+   * - 1
+     - 0
+     - write (1) or read (0)
+   * - 1
+     - 3:1
+     - AxPROT
+   * - 1
+     - 7:4
+     - WSTRB, zero for a read
+   * - 2 to 5
+     - 31:0
+     - AWADDR or ARADDR
+   * - 6 to 9
+     - 31:0
+     - WDATA, present only in a write
+
+A read request is 6 bytes long and a write request 10 bytes.
+
+.. list-table:: Response segment (channel 17)
+   :header-rows: 1
+
+   * - byte
+     - bits
+     - field
+   * - 0
+     - 7:0
+     - tag of the request
+   * - 1
+     - 1:0
+     - BRESP or RRESP
+   * - 1
+     - 2
+     - write (1) or read (0), copied from the request
+   * - 1
+     - 7:3
+     - zero
+   * - 2 to 5
+     - 31:0
+     - RDATA, present only for a read
+
+A write response is 2 bytes long and a read response 6 bytes. The far side
+copies the response code and read data from its manager port unchanged. The
+receivers do not check segment lengths, and bytes beyond the length read as
+zero.
 
 Time transfer
 -------------

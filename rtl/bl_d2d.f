@@ -27,5 +27,7 @@ bl_rxbuf.sv
 bl_link.sv
 bl_tunnel_field.sv
 bl_tunnel_regs.sv
+bl_tunnel_axil_sub.sv
+bl_tunnel_axil_mgr.sv
 bl_tunnel.sv
 bl_d2d.sv

@@ -108,7 +108,8 @@ module bl_tunnel #(
 
   import bl_pkg::*;
 
-  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  logic tunnel_timeout;
+  logic tunnel_stale;
 
   // register file
   bl_tunnel_regs #(
@@ -141,8 +142,8 @@ module bl_tunnel #(
       .i_link_state     (i_link_state),
       .i_peer_limits    (i_peer_limits),
       .i_events         (i_events),
-      .i_tunnel_timeout (1'b0),
-      .i_tunnel_stale   (1'b0),
+      .i_tunnel_timeout (tunnel_timeout),
+      .i_tunnel_stale   (tunnel_stale),
       .i_time_dropped   (1'b0),
       .i_time_offset    (o_time_offset),
       .i_link_delay     ('0),
@@ -151,75 +152,185 @@ module bl_tunnel #(
       .o_irq            (o_irq)
   );
 
-  // subordinate port, every access ends with SLVERR until the tunnel is built
-  logic aw_held_r;
-  logic w_held_r;
-  logic bvalid_r;
-  logic rvalid_r;
-  logic aw_done;
-  logic w_done;
+  if (TUNNEL_EN) begin : g_tunnel
+    logic peer_up_r;
+    logic refuse;
+    logic req_in;
+    logic rsp_in;
+    logic sub_busy;
+    logic mgr_busy;
 
-  assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r;
-  assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r;
-  assign aw_done = aw_held_r || (i_s_axil_awvalid && o_s_axil_awready);
-  assign w_done = w_held_r || (i_s_axil_wvalid && o_s_axil_wready);
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      aw_held_r <= 1'b0;
-      w_held_r  <= 1'b0;
-      bvalid_r  <= 1'b0;
-      rvalid_r  <= 1'b0;
-    end else begin
-      if (bvalid_r) begin
-        bvalid_r <= !i_s_axil_bready;
-      end else if (aw_done && w_done) begin
-        bvalid_r  <= 1'b1;
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-      end else begin
-        aw_held_r <= aw_done;
-        w_held_r  <= w_done;
-      end
-
-      if (rvalid_r) begin
-        rvalid_r <= !i_s_axil_rready;
-      end else begin
-        rvalid_r <= i_s_axil_arvalid;
+    // peer options are known once the link has been active
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        peer_up_r <= 1'b0;
+      end else if (i_link_active) begin
+        peer_up_r <= 1'b1;
       end
     end
+
+    assign refuse = peer_up_r && !i_peer_limits.tunnel_en;
+    assign req_in = i_tun_seg_valid && i_tun_seg_hdr.channel == CH_TUNNEL_REQ;
+    assign rsp_in = i_tun_seg_valid && i_tun_seg_hdr.channel == CH_TUNNEL_RSP;
+
+    bl_tunnel_axil_sub u_sub (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .i_s_axil_awvalid(i_s_axil_awvalid),
+        .o_s_axil_awready(o_s_axil_awready),
+        .i_s_axil_awaddr (i_s_axil_awaddr),
+        .i_s_axil_awprot (i_s_axil_awprot),
+        .i_s_axil_wvalid (i_s_axil_wvalid),
+        .o_s_axil_wready (o_s_axil_wready),
+        .i_s_axil_wdata  (i_s_axil_wdata),
+        .i_s_axil_wstrb  (i_s_axil_wstrb),
+        .o_s_axil_bvalid (o_s_axil_bvalid),
+        .i_s_axil_bready (i_s_axil_bready),
+        .o_s_axil_bresp  (o_s_axil_bresp),
+        .i_s_axil_arvalid(i_s_axil_arvalid),
+        .o_s_axil_arready(o_s_axil_arready),
+        .i_s_axil_araddr (i_s_axil_araddr),
+        .i_s_axil_arprot (i_s_axil_arprot),
+        .o_s_axil_rvalid (o_s_axil_rvalid),
+        .i_s_axil_rready (i_s_axil_rready),
+        .o_s_axil_rdata  (o_s_axil_rdata),
+        .o_s_axil_rresp  (o_s_axil_rresp),
+        .i_timeout       (o_cfg.tunnel_timeout),
+        .i_refuse        (refuse),
+        .i_flush         (i_flush),
+        .o_req_valid     (o_tun_req_valid),
+        .o_req_len       (o_tun_req_len),
+        .o_req_data      (o_tun_req_data),
+        .i_req_pop       (i_tun_req_pop),
+        .i_rsp_valid     (rsp_in),
+        .i_rsp_data      (i_tun_seg_data),
+        .o_credit_rsp    (o_credit_rsp),
+        .o_timeout       (tunnel_timeout),
+        .o_stale         (tunnel_stale),
+        .o_busy          (sub_busy)
+    );
+
+    bl_tunnel_axil_mgr u_mgr (
+        .i_clk           (i_clk),
+        .i_rst_n         (i_rst_n),
+        .o_m_axil_awvalid(o_m_axil_awvalid),
+        .i_m_axil_awready(i_m_axil_awready),
+        .o_m_axil_awaddr (o_m_axil_awaddr),
+        .o_m_axil_awprot (o_m_axil_awprot),
+        .o_m_axil_wvalid (o_m_axil_wvalid),
+        .i_m_axil_wready (i_m_axil_wready),
+        .o_m_axil_wdata  (o_m_axil_wdata),
+        .o_m_axil_wstrb  (o_m_axil_wstrb),
+        .i_m_axil_bvalid (i_m_axil_bvalid),
+        .o_m_axil_bready (o_m_axil_bready),
+        .i_m_axil_bresp  (i_m_axil_bresp),
+        .o_m_axil_arvalid(o_m_axil_arvalid),
+        .i_m_axil_arready(i_m_axil_arready),
+        .o_m_axil_araddr (o_m_axil_araddr),
+        .o_m_axil_arprot (o_m_axil_arprot),
+        .i_m_axil_rvalid (i_m_axil_rvalid),
+        .o_m_axil_rready (o_m_axil_rready),
+        .i_m_axil_rdata  (i_m_axil_rdata),
+        .i_m_axil_rresp  (i_m_axil_rresp),
+        .i_flush         (i_flush),
+        .i_req_valid     (req_in),
+        .i_req_data      (i_tun_seg_data),
+        .o_rsp_valid     (o_tun_rsp_valid),
+        .o_rsp_len       (o_tun_rsp_len),
+        .o_rsp_data      (o_tun_rsp_data),
+        .i_rsp_pop       (i_tun_rsp_pop),
+        .o_credit_req    (o_credit_req),
+        .o_busy          (mgr_busy)
+    );
+
+    assign o_busy = sub_busy || mgr_busy;
+
+    logic unused_hdr;
+    assign unused_hdr = ^{i_tun_seg_hdr.reserved, i_tun_seg_hdr.pool, i_tun_seg_hdr.tuser,
+                          i_tun_seg_hdr.eop, i_tun_seg_hdr.sop, i_tun_seg_hdr.length};
+  end else begin : g_no_tunnel
+    localparam logic [1:0] RESP_SLVERR = 2'b10;
+
+    // every access ends with SLVERR
+    logic aw_held_r;
+    logic w_held_r;
+    logic bvalid_r;
+    logic rvalid_r;
+    logic aw_done;
+    logic w_done;
+
+    assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r;
+    assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r;
+    assign aw_done = aw_held_r || (i_s_axil_awvalid && o_s_axil_awready);
+    assign w_done = w_held_r || (i_s_axil_wvalid && o_s_axil_wready);
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        aw_held_r <= 1'b0;
+        w_held_r  <= 1'b0;
+        bvalid_r  <= 1'b0;
+        rvalid_r  <= 1'b0;
+      end else begin
+        if (bvalid_r) begin
+          bvalid_r <= !i_s_axil_bready;
+        end else if (aw_done && w_done) begin
+          bvalid_r  <= 1'b1;
+          aw_held_r <= 1'b0;
+          w_held_r  <= 1'b0;
+        end else begin
+          aw_held_r <= aw_done;
+          w_held_r  <= w_done;
+        end
+
+        if (rvalid_r) begin
+          rvalid_r <= !i_s_axil_rready;
+        end else begin
+          rvalid_r <= i_s_axil_arvalid;
+        end
+      end
+    end
+
+    assign o_s_axil_bvalid = bvalid_r && i_rst_n;
+    assign o_s_axil_bresp = RESP_SLVERR;
+    assign o_s_axil_arready = i_rst_n && !rvalid_r;
+    assign o_s_axil_rvalid = rvalid_r && i_rst_n;
+    assign o_s_axil_rdata = '0;
+    assign o_s_axil_rresp = RESP_SLVERR;
+
+    // manager port idle
+    assign o_m_axil_awvalid = 1'b0;
+    assign o_m_axil_awaddr = '0;
+    assign o_m_axil_awprot = '0;
+    assign o_m_axil_wvalid = 1'b0;
+    assign o_m_axil_wdata = '0;
+    assign o_m_axil_wstrb = '0;
+    assign o_m_axil_bready = 1'b0;
+    assign o_m_axil_arvalid = 1'b0;
+    assign o_m_axil_araddr = '0;
+    assign o_m_axil_arprot = '0;
+    assign o_m_axil_rready = 1'b0;
+
+    assign o_tun_req_valid = 1'b0;
+    assign o_tun_req_len = '0;
+    assign o_tun_req_data = '0;
+    assign o_tun_rsp_valid = 1'b0;
+    assign o_tun_rsp_len = '0;
+    assign o_tun_rsp_data = '0;
+    assign o_credit_req = '0;
+    assign o_credit_rsp = '0;
+    assign o_busy = 1'b0;
+    assign tunnel_timeout = 1'b0;
+    assign tunnel_stale = 1'b0;
+
+    logic unused_tunnel;
+    assign unused_tunnel = ^{i_s_axil_awaddr, i_s_axil_awprot, i_s_axil_wdata, i_s_axil_wstrb,
+                             i_s_axil_araddr, i_s_axil_arprot, i_m_axil_awready, i_m_axil_wready,
+                             i_m_axil_bvalid, i_m_axil_bresp, i_m_axil_arready, i_m_axil_rvalid,
+                             i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop, i_tun_rsp_pop,
+                             i_tun_seg_valid, i_tun_seg_hdr, i_tun_seg_data, i_link_active,
+                             i_flush};
+
   end
-
-  assign o_s_axil_bvalid = bvalid_r && i_rst_n;
-  assign o_s_axil_bresp = RESP_SLVERR;
-  assign o_s_axil_arready = i_rst_n && !rvalid_r;
-  assign o_s_axil_rvalid = rvalid_r && i_rst_n;
-  assign o_s_axil_rdata = '0;
-  assign o_s_axil_rresp = RESP_SLVERR;
-
-  // manager port idle
-  assign o_m_axil_awvalid = 1'b0;
-  assign o_m_axil_awaddr = '0;
-  assign o_m_axil_awprot = '0;
-  assign o_m_axil_wvalid = 1'b0;
-  assign o_m_axil_wdata = '0;
-  assign o_m_axil_wstrb = '0;
-  assign o_m_axil_bready = 1'b0;
-  assign o_m_axil_arvalid = 1'b0;
-  assign o_m_axil_araddr = '0;
-  assign o_m_axil_arprot = '0;
-  assign o_m_axil_rready = 1'b0;
-
-  // tunnel segments and credits
-  assign o_tun_req_valid = 1'b0;
-  assign o_tun_req_len = '0;
-  assign o_tun_req_data = '0;
-  assign o_tun_rsp_valid = 1'b0;
-  assign o_tun_rsp_len = '0;
-  assign o_tun_rsp_data = '0;
-  assign o_credit_req = '0;
-  assign o_credit_rsp = '0;
-  assign o_busy = 1'b0;
 
   // time transfer
   assign o_remote_frame_pulse = 1'b0;
@@ -227,46 +338,45 @@ module bl_tunnel #(
   assign o_time_req = 1'b0;
   assign o_time_msg = '0;
 
-  // inputs that the tunnel and time transfer will use
+  // inputs that time transfer will use
   logic unused_inputs;
-  assign unused_inputs = ^{i_apb_pprot, i_s_axil_awaddr, i_s_axil_awprot, i_s_axil_wdata,
-                           i_s_axil_wstrb, i_s_axil_araddr, i_s_axil_arprot, i_m_axil_awready,
-                           i_m_axil_wready, i_m_axil_bvalid, i_m_axil_bresp, i_m_axil_arready,
-                           i_m_axil_rvalid, i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop,
-                           i_tun_rsp_pop, i_tun_seg_valid, i_tun_seg_hdr, i_tun_seg_data, i_time,
-                           i_frame_pulse, i_time_sent, i_time_stamp, i_time_valid, i_time_rx_msg,
-                           i_time_capture, i_link_active, i_flush};
+  assign unused_inputs = ^{i_apb_pprot, i_time, i_frame_pulse, i_time_sent, i_time_stamp,
+                           i_time_valid, i_time_rx_msg, i_time_capture};
 
 `ifndef SYNTHESIS
-  a_bvalid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
-      o_s_axil_bresp
-  ))
-  else $error("bl_tunnel: BVALID dropped before BREADY");
+  if (!TUNNEL_EN) begin : g_check_no_tunnel
+    a_bvalid_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
+        o_s_axil_bresp
+    ))
+    else $error("bl_tunnel: BVALID dropped before BREADY");
 
-  a_rvalid_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_rvalid && !i_s_axil_rready |=> o_s_axil_rvalid && $stable(
-      o_s_axil_rresp
-  ) && $stable(
-      o_s_axil_rdata
-  ))
-  else $error("bl_tunnel: RVALID dropped before RREADY");
+    a_rvalid_stable :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_axil_rvalid && !i_s_axil_rready
+      |=> o_s_axil_rvalid && $stable(
+        o_s_axil_rresp
+    ) && $stable(
+        o_s_axil_rdata
+    ))
+    else $error("bl_tunnel: RVALID dropped before RREADY");
 
-  a_one_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_bvalid |-> !o_s_axil_awready && !o_s_axil_wready)
-  else $error("bl_tunnel: write accepted while a response is pending");
+    a_one_write :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_s_axil_bvalid |-> !o_s_axil_awready && !o_s_axil_wready)
+    else $error("bl_tunnel: write accepted while a response is pending");
 
-  a_one_read :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axil_rvalid |-> !o_s_axil_arready)
-  else $error("bl_tunnel: read accepted while a response is pending");
+    a_one_read :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) o_s_axil_rvalid |-> !o_s_axil_arready)
+    else $error("bl_tunnel: read accepted while a response is pending");
 
-  a_manager_idle :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !o_m_axil_awvalid && !o_m_axil_wvalid && !o_m_axil_arvalid)
-  else $error("bl_tunnel: manager port active");
+    a_manager_idle :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      !o_m_axil_awvalid && !o_m_axil_wvalid && !o_m_axil_arvalid && !o_tun_req_valid
+      && !o_tun_rsp_valid)
+    else $error("bl_tunnel: tunnel active in a build without it");
+  end
 `endif
 
 endmodule

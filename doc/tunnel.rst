@@ -1,0 +1,158 @@
+Register tunnel
+===============
+
+The AXI4-Lite tunnel is built inside ``bl_tunnel`` from two units.
+``bl_tunnel_axil_sub`` serves the local subordinate port and turns accesses
+into request segments. ``bl_tunnel_axil_mgr`` takes the request segments that
+arrive from the far die, issues them on the manager port and sends the
+responses back. ``bl_tunnel`` routes the tunnel segments from ``bl_flit_rx``
+by channel (16 to the manager side, 17 to the subordinate side) and passes
+the timeout and stale pulses to ``bl_tunnel_regs``. The behaviour seen at the
+ports and the segment layouts are specified in the interface specification
+(Register tunnel).
+
+With ``TUNNEL_EN`` at 0 neither unit is built. A small responder in
+``bl_tunnel`` then accepts one write and one read at a time and answers each
+with SLVERR in the next cycle, and the manager port, the tunnel segment
+outputs and the tunnel credits are held at zero.
+
+Subordinate side
+----------------
+
+AW, W and AR each have a one-entry holding register. A table of four entries
+(``TUNNEL_OUTSTANDING``) holds the queued accesses, and an entry is reserved
+as soon as an address is accepted, so a held address can always be queued.
+One access is queued per cycle. A read held with no write address ahead of it
+goes first, and otherwise a write is queued once its address and data are
+both held. A read that arrives while a write address is held, or together
+with one, is marked as behind that write and waits until it is queued.
+
+The table is a ring with four pointers, which always keep the order head,
+match, send, tail:
+
+.. list-table::
+   :header-rows: 1
+
+   * - pointer
+     - entries from this pointer to the next
+   * - head
+     - ended, waiting to be raised on B or R
+   * - match
+     - sent, waiting for a response
+   * - send
+     - queued, not yet sent
+   * - tail
+     - free
+
+Each entry holds the tag, the write bit, AxPROT, WSTRB, the address, one data
+word and a response code. The data word holds WDATA for a write and is
+cleared for a read. The response code is preset to SLVERR when the access is
+queued. A matching response overwrites both the code and the data word, which
+is harmless for a write because its data has already been sent. A timeout or
+a peer loss therefore only has to move the match pointer.
+
+The request fields of each entry, and its data word with the response code,
+are two register groups with their own clock gate (``bl_clock_gate``). The
+receive queue entries and the response slots on the manager side are gated
+the same way.
+
+The entry at send is offered to ``bl_sched`` on ``o_tun_req_*`` and
+``i_tun_req_pop`` moves the pointer on. ``o_tun_req_valid`` comes from the
+pointers and the peer's tunnel option only, and it may fall without a pop
+when that request is withdrawn.
+
+A received response is compared in the cycle it arrives, against the tag and
+write bit of the entry at match, and only while match is behind send. Every
+entry has a 16-bit down counter loaded with ``cfg.tunnel_timeout`` when the
+access is queued, and only the counter of the entry at match is checked. When
+it is zero the access ends. If that entry was not sent, send moves on with
+match, which withdraws the request. A response takes priority over the
+expiry in the same cycle, and a pop in the expiry cycle makes the request
+count as sent.
+
+The entry at head is moved into the B or R output register when that
+register is empty or being taken, so B and R are both registered. A response
+that arrives at an idle table reaches BVALID or RVALID two cycles later.
+
+``i_flush`` moves match and send to tail, which ends every queued access with
+its preset SLVERR. While the peer is known to have no tunnel the same happens
+every cycle, and new accesses are also ended as they are queued. The peer is
+known once ``i_link_active`` has been high since reset.
+
+Manager side
+------------
+
+Request segments enter a four-entry receive queue (``TUNNEL_FIFO_DEPTH``). The
+head request is moved into the issue registers when the previous access has
+completed its last address or data handshake and a response slot is free.
+The issue registers drive AW and W together for a write, or AR for a read,
+from one shared address register. The request class credit count advances at
+that move.
+
+Every issued access owns a response slot. The four slots form a ring in
+issue order. The slot index of each issued write is pushed into a write order
+queue, and that of each read into a read order queue. A B response fills the
+slot at the head of the write order queue and an R response the slot at the
+head of the read order queue, so reads and writes may complete at the far
+subordinate in any order between them. Because a slot is reserved before the
+access is issued, BREADY and RREADY are held high. The head slot is offered
+to ``bl_sched`` on ``o_tun_rsp_*`` once it is filled.
+
+``i_flush`` empties the receive queue, clears the request credit count and
+marks every slot as discarded. An access held in the issue registers still
+completes on the port. A discarded slot is removed without being offered when
+its response arrives, and new accesses wait for free slots behind it.
+
+Timing
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - path
+     - cycles
+   * - last of AW and W (or AR) accepted to ``o_tun_req_valid``
+     - 2
+   * - response segment received to BVALID or RVALID, idle table
+     - 2
+   * - request segment received to AWVALID or ARVALID, idle port
+     - 2
+   * - B or R taken on the manager port to ``o_tun_rsp_valid``
+     - 1
+
+``o_busy`` is high while a local access is held or waits to be sent, or a
+response waits to be sent. ``bl_link`` uses it to leave or stay out of
+low-power idle.
+
+Assertions
+----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - property
+   * - ``bl_tunnel_axil_sub``
+     - BVALID and RVALID with their payloads stay stable until taken
+   * - ``bl_tunnel_axil_sub``
+     - at most four accesses are reserved or queued, and the four pointers
+       keep their order
+   * - ``bl_tunnel_axil_sub``
+     - no access is queued into a full table and no request is popped
+       while none is offered
+   * - ``bl_tunnel_axil_sub``
+     - accesses end on B and R in tag order, one tag after another
+   * - ``bl_tunnel_axil_mgr``
+     - AWVALID, WVALID and ARVALID with their payloads stay stable until
+       taken
+   * - ``bl_tunnel_axil_mgr``
+     - no request arrives at a full receive queue and none is issued from
+       an empty one
+   * - ``bl_tunnel_axil_mgr``
+     - every B or R answers an issued access whose slot is still empty, and
+       no more than four slots are in use
+   * - ``bl_tunnel_axil_mgr``
+     - no response is popped while none is offered
+   * - ``bl_tunnel`` (no tunnel)
+     - one write and one read at a time, and the manager port and tunnel
+       segments stay idle

@@ -1,0 +1,463 @@
+module bl_tunnel_axil_sub #(
+    parameter int unsigned OUTSTANDING = bl_pkg::TUNNEL_OUTSTANDING
+) (
+    input logic i_clk,
+    input logic i_rst_n,
+
+    input  logic                               i_s_axil_awvalid,
+    output logic                               o_s_axil_awready,
+    input  logic [bl_pkg::AXIL_ADDR_WIDTH-1:0] i_s_axil_awaddr,
+    input  logic [                        2:0] i_s_axil_awprot,
+    input  logic                               i_s_axil_wvalid,
+    output logic                               o_s_axil_wready,
+    input  logic [bl_pkg::AXIL_DATA_WIDTH-1:0] i_s_axil_wdata,
+    input  logic [bl_pkg::AXIL_STRB_WIDTH-1:0] i_s_axil_wstrb,
+    output logic                               o_s_axil_bvalid,
+    input  logic                               i_s_axil_bready,
+    output logic [                        1:0] o_s_axil_bresp,
+    input  logic                               i_s_axil_arvalid,
+    output logic                               o_s_axil_arready,
+    input  logic [bl_pkg::AXIL_ADDR_WIDTH-1:0] i_s_axil_araddr,
+    input  logic [                        2:0] i_s_axil_arprot,
+    output logic                               o_s_axil_rvalid,
+    input  logic                               i_s_axil_rready,
+    output logic [bl_pkg::AXIL_DATA_WIDTH-1:0] o_s_axil_rdata,
+    output logic [                        1:0] o_s_axil_rresp,
+
+    input logic [15:0] i_timeout,
+    input logic        i_refuse,
+    input logic        i_flush,
+
+    output logic                                o_req_valid,
+    output logic [   bl_pkg::SEG_LEN_WIDTH-1:0] o_req_len,
+    output logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_req_data,
+    input  logic                                i_req_pop,
+
+    input logic                                i_rsp_valid,
+    input logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_rsp_data,
+
+    output bl_pkg::credit_count_t o_credit_rsp,
+    output logic                  o_timeout,
+    output logic                  o_stale,
+    output logic                  o_busy
+);
+
+  import bl_pkg::*;
+
+  localparam int unsigned INDEX_WIDTH = $clog2(OUTSTANDING);
+  localparam int unsigned POINTER_WIDTH = INDEX_WIDTH + 1;
+  localparam int unsigned TAG_WIDTH = TUNNEL_TAG_WIDTH;
+  localparam int unsigned TIMER_WIDTH = 16;
+  localparam int unsigned ADDR_WIDTH = AXIL_ADDR_WIDTH;
+  localparam int unsigned DATA_WIDTH = AXIL_DATA_WIDTH;
+  localparam int unsigned STRB_WIDTH = AXIL_STRB_WIDTH;
+
+  localparam logic [1:0] RESP_SLVERR = 2'b10;
+  localparam logic [SEG_LEN_WIDTH-1:0] READ_REQ_LEN = SEG_LEN_WIDTH'(6);
+  localparam logic [SEG_LEN_WIDTH-1:0] WRITE_REQ_LEN = SEG_LEN_WIDTH'(10);
+
+  // request segment fields
+  localparam int unsigned REQ_TAG_LSB = 0;
+  localparam int unsigned REQ_WRITE_BIT = 8;
+  localparam int unsigned REQ_PROT_LSB = 9;
+  localparam int unsigned REQ_STRB_LSB = 12;
+  localparam int unsigned REQ_ADDR_LSB = 16;
+  localparam int unsigned REQ_DATA_LSB = 48;
+
+  // response segment fields
+  localparam int unsigned RSP_TAG_LSB = 0;
+  localparam int unsigned RSP_CODE_LSB = 8;
+  localparam int unsigned RSP_WRITE_BIT = 10;
+  localparam int unsigned RSP_DATA_LSB = 16;
+
+  // address and data holding registers
+  logic aw_held_r;
+  logic [ADDR_WIDTH-1:0] aw_addr_r;
+  logic [2:0] aw_prot_r;
+  logic w_held_r;
+  logic [DATA_WIDTH-1:0] w_data_r;
+  logic [STRB_WIDTH-1:0] w_strb_r;
+  logic ar_held_r;
+  logic ar_behind_r;
+  logic [ADDR_WIDTH-1:0] ar_addr_r;
+  logic [2:0] ar_prot_r;
+
+  // access table pointers, head <= match <= send <= tail
+  logic [POINTER_WIDTH-1:0] head_r;
+  logic [POINTER_WIDTH-1:0] match_r;
+  logic [POINTER_WIDTH-1:0] send_r;
+  logic [POINTER_WIDTH-1:0] tail_r;
+  logic [POINTER_WIDTH-1:0] head_nxt;
+  logic [POINTER_WIDTH-1:0] match_nxt;
+  logic [POINTER_WIDTH-1:0] send_nxt;
+  logic [POINTER_WIDTH-1:0] tail_nxt;
+  logic [INDEX_WIDTH-1:0] head_index;
+  logic [INDEX_WIDTH-1:0] match_index;
+  logic [INDEX_WIDTH-1:0] send_index;
+  logic [INDEX_WIDTH-1:0] tail_index;
+
+  // access table entries
+  logic [OUTSTANDING-1:0] entry_write;
+  logic [OUTSTANDING-1:0][TAG_WIDTH-1:0] entry_tag;
+  logic [OUTSTANDING-1:0][2:0] entry_prot;
+  logic [OUTSTANDING-1:0][STRB_WIDTH-1:0] entry_strb;
+  logic [OUTSTANDING-1:0][ADDR_WIDTH-1:0] entry_addr;
+  logic [OUTSTANDING-1:0][DATA_WIDTH-1:0] entry_data;
+  logic [OUTSTANDING-1:0][1:0] entry_resp;
+  logic [OUTSTANDING-1:0][TIMER_WIDTH-1:0] timer_r;
+
+  logic [TAG_WIDTH-1:0] tag_count_r;
+  logic [POINTER_WIDTH-1:0] used;
+  logic table_full;
+  logic [POINTER_WIDTH-1:0] reserved;
+  logic [POINTER_WIDTH-1:0] free;
+  logic aw_take;
+  logic w_take;
+  logic ar_take;
+  logic enq_write;
+  logic enq_read;
+  logic enq;
+
+  logic flush_all;
+  logic pending;
+  logic outstanding;
+  logic rsp_hit;
+  logic rsp_stale;
+  logic expire;
+  logic withdraw;
+  logic pop;
+
+  logic head_done;
+  logic b_load;
+  logic r_load;
+  logic bvalid_r;
+  logic [1:0] bresp_r;
+  logic rvalid_r;
+  logic [1:0] rresp_r;
+  logic [DATA_WIDTH-1:0] rdata_r;
+
+  credit_count_t credit_r;
+  logic timeout_r;
+  logic stale_r;
+
+  assign head_index = head_r[INDEX_WIDTH-1:0];
+  assign match_index = match_r[INDEX_WIDTH-1:0];
+  assign send_index = send_r[INDEX_WIDTH-1:0];
+  assign tail_index = tail_r[INDEX_WIDTH-1:0];
+
+  // acceptance, a table entry is reserved when the address arrives
+  assign used = tail_r - head_r;
+  assign table_full = used == POINTER_WIDTH'(OUTSTANDING);
+  assign reserved = used + POINTER_WIDTH'(aw_held_r) + POINTER_WIDTH'(ar_held_r);
+  assign free = POINTER_WIDTH'(OUTSTANDING) - reserved;
+
+  assign o_s_axil_awready = i_rst_n && !aw_held_r && free != '0;
+  assign o_s_axil_wready = i_rst_n && !w_held_r;
+  // a write address taken in the same cycle gets the last free entry
+  assign o_s_axil_arready = i_rst_n && !ar_held_r && free > POINTER_WIDTH'(aw_take);
+
+  assign aw_take = i_s_axil_awvalid && o_s_axil_awready;
+  assign w_take = i_s_axil_wvalid && o_s_axil_wready;
+  assign ar_take = i_s_axil_arvalid && o_s_axil_arready;
+
+  // an older read goes ahead of a write
+  assign enq_read = ar_held_r && !ar_behind_r;
+  assign enq_write = aw_held_r && w_held_r && !enq_read;
+  assign enq = enq_read || enq_write;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      aw_held_r   <= 1'b0;
+      w_held_r    <= 1'b0;
+      ar_held_r   <= 1'b0;
+      ar_behind_r <= 1'b0;
+    end else begin
+      aw_held_r <= aw_take || (aw_held_r && !enq_write);
+      w_held_r  <= w_take || (w_held_r && !enq_write);
+      ar_held_r <= ar_take || (ar_held_r && !enq_read);
+      if (ar_take) begin
+        ar_behind_r <= (aw_held_r && !enq_write) || aw_take;
+      end else if (enq_write) begin
+        ar_behind_r <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (aw_take) begin
+      aw_addr_r <= i_s_axil_awaddr;
+      aw_prot_r <= i_s_axil_awprot;
+    end
+    if (w_take) begin
+      w_data_r <= i_s_axil_wdata;
+      w_strb_r <= i_s_axil_wstrb;
+    end
+    if (ar_take) begin
+      ar_addr_r <= i_s_axil_araddr;
+      ar_prot_r <= i_s_axil_arprot;
+    end
+  end
+
+  // the result is preset to SLVERR with zero read data, so a timeout or a
+  // flush only has to move the match pointer
+  logic [RSP_DATA_LSB+DATA_WIDTH-1:0] rsp_fields;
+  logic [TAG_WIDTH-1:0] rsp_tag;
+  logic [1:0] rsp_code;
+  logic rsp_write;
+  logic [DATA_WIDTH-1:0] rsp_rdata;
+
+  assign rsp_fields = i_rsp_data[RSP_DATA_LSB+DATA_WIDTH-1:0];
+  assign rsp_tag = rsp_fields[RSP_TAG_LSB+:TAG_WIDTH];
+  assign rsp_code = rsp_fields[RSP_CODE_LSB+:2];
+  assign rsp_write = rsp_fields[RSP_WRITE_BIT];
+  assign rsp_rdata = rsp_fields[RSP_DATA_LSB+:DATA_WIDTH];
+
+  for (genvar i = 0; i < OUTSTANDING; i++) begin : g_entry
+    logic load;
+    logic result;
+    logic load_gclk;
+    logic result_gclk;
+    logic write_r;
+    logic [TAG_WIDTH-1:0] tag_r;
+    logic [2:0] prot_r;
+    logic [STRB_WIDTH-1:0] strb_r;
+    logic [ADDR_WIDTH-1:0] addr_r;
+    logic [DATA_WIDTH-1:0] data_r;
+    logic [1:0] resp_r;
+
+    assign load   = enq && tail_index == INDEX_WIDTH'(i);
+    assign result = load || (rsp_hit && match_index == INDEX_WIDTH'(i));
+
+    bl_clock_gate u_load_gate (
+        .i_clk    (i_clk),
+        .i_en     (load),
+        .i_test_en(1'b0),
+        .o_gclk   (load_gclk)
+    );
+
+    bl_clock_gate u_result_gate (
+        .i_clk    (i_clk),
+        .i_en     (result),
+        .i_test_en(1'b0),
+        .o_gclk   (result_gclk)
+    );
+
+    always_ff @(posedge load_gclk) begin
+      write_r <= enq_write;
+      tag_r   <= tag_count_r;
+      prot_r  <= enq_write ? aw_prot_r : ar_prot_r;
+      strb_r  <= enq_write ? w_strb_r : '0;
+      addr_r  <= enq_write ? aw_addr_r : ar_addr_r;
+    end
+
+    // a write response carries no data, and a sent write needs its data no more
+    always_ff @(posedge result_gclk) begin
+      if (load) begin
+        data_r <= enq_write ? w_data_r : '0;
+        resp_r <= RESP_SLVERR;
+      end else begin
+        data_r <= rsp_rdata;
+        resp_r <= rsp_code;
+      end
+    end
+
+    assign entry_write[i] = write_r;
+    assign entry_tag[i]   = tag_r;
+    assign entry_prot[i]  = prot_r;
+    assign entry_strb[i]  = strb_r;
+    assign entry_addr[i]  = addr_r;
+    assign entry_data[i]  = data_r;
+    assign entry_resp[i]  = resp_r;
+  end
+
+  // access timers
+  always_ff @(posedge i_clk) begin
+    for (int i = 0; i < OUTSTANDING; i++) begin
+      if (!i_rst_n) begin
+        timer_r[i] <= '0;
+      end else if (enq && tail_index == INDEX_WIDTH'(i)) begin
+        timer_r[i] <= i_timeout;
+      end else if (timer_r[i] != '0) begin
+        timer_r[i] <= timer_r[i] - TIMER_WIDTH'(1);
+      end
+    end
+  end
+
+  // request segment, byte 0 in bits 7:0
+  always_comb begin
+    o_req_data = '0;
+    o_req_data[REQ_TAG_LSB+:TAG_WIDTH] = entry_tag[send_index];
+    o_req_data[REQ_WRITE_BIT] = entry_write[send_index];
+    o_req_data[REQ_PROT_LSB+:3] = entry_prot[send_index];
+    o_req_data[REQ_STRB_LSB+:STRB_WIDTH] = entry_strb[send_index];
+    o_req_data[REQ_ADDR_LSB+:ADDR_WIDTH] = entry_addr[send_index];
+    o_req_data[REQ_DATA_LSB+:DATA_WIDTH] = entry_data[send_index];
+  end
+
+  assign o_req_len = entry_write[send_index] ? WRITE_REQ_LEN : READ_REQ_LEN;
+  assign o_req_valid = send_r != tail_r && !i_refuse;
+  assign pop = i_req_pop && o_req_valid;
+
+  // response match and timeout
+  assign flush_all = i_flush || i_refuse;
+  assign pending = match_r != send_r;
+  assign outstanding = match_r != tail_r;
+
+  assign rsp_hit = i_rsp_valid && pending && !flush_all
+      && rsp_tag == entry_tag[match_index] && rsp_write == entry_write[match_index];
+  assign rsp_stale = i_rsp_valid && !rsp_hit;
+
+  // a request popped in its last cycle counts as sent and expires one cycle later
+  assign expire = outstanding && timer_r[match_index] == '0 && !rsp_hit && !flush_all
+      && !(match_r == send_r && pop);
+  assign withdraw = expire && match_r == send_r;
+
+  always_comb begin
+    tail_nxt  = tail_r + POINTER_WIDTH'(enq);
+    match_nxt = match_r;
+    send_nxt  = send_r;
+    if (i_refuse) begin
+      match_nxt = tail_nxt;
+      send_nxt  = tail_nxt;
+    end else if (i_flush) begin
+      match_nxt = tail_r;
+      send_nxt  = tail_r;
+    end else begin
+      if (rsp_hit || expire) begin
+        match_nxt = match_r + POINTER_WIDTH'(1);
+      end
+      if (pop || withdraw) begin
+        send_nxt = send_r + POINTER_WIDTH'(1);
+      end
+    end
+  end
+
+  // completion in order on B or R
+  assign head_done = head_r != match_r;
+  assign b_load = head_done && entry_write[head_index] && (!bvalid_r || i_s_axil_bready);
+  assign r_load = head_done && !entry_write[head_index] && (!rvalid_r || i_s_axil_rready);
+  assign head_nxt = head_r + POINTER_WIDTH'(b_load || r_load);
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      head_r <= '0;
+      match_r <= '0;
+      send_r <= '0;
+      tail_r <= '0;
+      tag_count_r <= '0;
+    end else begin
+      head_r  <= head_nxt;
+      match_r <= match_nxt;
+      send_r  <= send_nxt;
+      tail_r  <= tail_nxt;
+      if (enq) begin
+        tag_count_r <= tag_count_r + TAG_WIDTH'(1);
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      bvalid_r <= 1'b0;
+      rvalid_r <= 1'b0;
+    end else begin
+      bvalid_r <= b_load || (bvalid_r && !i_s_axil_bready);
+      rvalid_r <= r_load || (rvalid_r && !i_s_axil_rready);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (b_load) begin
+      bresp_r <= entry_resp[head_index];
+    end
+    if (r_load) begin
+      rresp_r <= entry_resp[head_index];
+      rdata_r <= entry_data[head_index];
+    end
+  end
+
+  assign o_s_axil_bvalid = bvalid_r && i_rst_n;
+  assign o_s_axil_bresp  = bresp_r;
+  assign o_s_axil_rvalid = rvalid_r && i_rst_n;
+  assign o_s_axil_rresp  = rresp_r;
+  assign o_s_axil_rdata  = rdata_r;
+
+  // response credits, every received response is consumed at once
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      credit_r <= '0;
+    end else if (i_rsp_valid) begin
+      credit_r <= credit_r + CREDIT_COUNT_WIDTH'(1);
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      timeout_r <= 1'b0;
+      stale_r   <= 1'b0;
+    end else begin
+      timeout_r <= expire;
+      stale_r   <= rsp_stale;
+    end
+  end
+
+  assign o_credit_rsp = credit_r;
+  assign o_timeout = timeout_r;
+  assign o_stale = stale_r;
+  assign o_busy = send_r != tail_r || aw_held_r || w_held_r || ar_held_r;
+
+  logic unused_rsp;
+  assign unused_rsp = ^i_rsp_data[TUNNEL_SEG_WIDTH-1:RSP_DATA_LSB+DATA_WIDTH];
+
+`ifndef SYNTHESIS
+  logic [TAG_WIDTH-1:0] check_next_tag_r;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      check_next_tag_r <= '0;
+    end else if (b_load || r_load) begin
+      check_next_tag_r <= entry_tag[head_index] + TAG_WIDTH'(1);
+    end
+  end
+
+  a_bvalid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
+      o_s_axil_bresp
+  ))
+  else $error("bl_tunnel_axil_sub: BVALID or BRESP changed before BREADY");
+
+  a_rvalid_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_rvalid && !i_s_axil_rready
+    |=> o_s_axil_rvalid && $stable(
+      o_s_axil_rresp
+  ) && $stable(
+      o_s_axil_rdata
+  ))
+  else $error("bl_tunnel_axil_sub: RVALID or R payload changed before RREADY");
+
+  a_outstanding :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved <= POINTER_WIDTH'(OUTSTANDING))
+  else $error("bl_tunnel_axil_sub: more than %0d accesses outstanding", OUTSTANDING);
+
+  a_pointer_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    (match_r - head_r) <= used && (send_r - match_r) <= (tail_r - match_r))
+  else $error("bl_tunnel_axil_sub: table pointers out of order");
+
+  a_pop_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_pop |-> o_req_valid)
+  else $error("bl_tunnel_axil_sub: request popped while none is offered");
+
+  a_enq_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> !table_full)
+  else $error("bl_tunnel_axil_sub: access queued into a full table");
+
+  a_in_order :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    b_load || r_load |-> entry_tag[head_index] == check_next_tag_r)
+  else $error("bl_tunnel_axil_sub: response returned out of order");
+`endif
+
+endmodule
