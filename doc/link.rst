@@ -2,9 +2,9 @@ Link control
 ============
 
 ``bl_link`` brings the link up through the PHY training handshake, runs the
-INIT exchange with the far side, and decides when DATA may flow. It holds the
-receive limits that this side advertises and the limits that the peer
-advertised. The unit is a small state machine with registered outputs, and
+INIT exchange with the far side, decides when DATA may flow and takes the link
+into and out of low-power idle. It holds the receive limits that this side
+advertises and the limits that the peer advertised. The unit is a small state machine with registered outputs, and
 every decision is taken on one received INIT or one event per cycle.
 
 States
@@ -32,19 +32,24 @@ States
    * - ACTIVE
      - high
      - high
-     - INIT on a peer reset, RETRAIN on a retrain cause
+     - INIT on a peer reset, RETRAIN on a retrain cause, LP after the entry
+       delay
    * - RETRAIN
      - low
      - low
      - TRAIN once ``i_phy_train_done`` is low, or after 16 cycles
    * - LP
-     - not entered
-     - not entered
-     - not built yet
+     - high
+     - ``o_tx_enable`` low, ``o_rx_enable`` low while ``i_phy_lp_ack`` is
+       high
+     - ACTIVE on a wake cause, INIT on a peer reset, RETRAIN on a retrain
+       cause
 
 ``o_active`` is high in ACTIVE only. The enables follow the next state, so
-they fall in the cycle the state leaves INIT or ACTIVE. ``o_phy_train_req`` is
-also forced low while ``i_rst_n`` is low.
+they fall in the cycle the state leaves INIT, ACTIVE or LP. Both are also
+forced low, in the same cycle, while ``i_phy_lp_ack`` is high, and
+``o_tx_enable`` is low throughout LP.
+``o_phy_train_req`` is also forced low while ``i_rst_n`` is low.
 
 RETRAIN holds ``o_phy_train_req`` low until the PHY drops
 ``i_phy_train_done`` or for 16 cycles, whichever comes first, and TRAIN raises
@@ -54,7 +59,7 @@ and the side goes back to INIT without a new training. A PHY that drops
 ``i_phy_train_done`` only after more than 16 cycles causes a second retrain.
 
 A retrain cause is a fall of ``i_phy_train_done``, ``i_replay_limit`` or
-``i_retrain_req`` while in INIT or ACTIVE. It pulses ``o_retrain`` and keeps
+``i_retrain_req`` while in INIT, ACTIVE or LP. It pulses ``o_retrain`` and keeps
 the fresh and seen flags, so the side comes back as resuming when it had
 reached ACTIVE and as fresh otherwise. Causes in DOWN, TRAIN and RETRAIN are
 ignored, because the PHY is training anyway.
@@ -77,7 +82,8 @@ Requests are made:
 - every ``INIT_PERIOD`` (64) cycles while in INIT,
 - in ACTIVE, as the answer described below.
 
-An INIT is only looked at in INIT and ACTIVE. Whether it agrees depends on
+An INIT is only looked at in INIT, ACTIVE and LP, and LP treats it as ACTIVE
+does. Whether it agrees depends on
 both sides' flags:
 
 .. list-table::
@@ -133,12 +139,10 @@ final INIT is recovered by the peer's next periodic INIT. A side that enters
 ACTIVE in the same message that set its seen flag also sends one INIT, because
 the peer has not yet seen seen set.
 
-Two ACTIVE sides that each receive an INIT sent shortly before the other side
-went ACTIVE would otherwise answer each other forever. An answer therefore
-starts a hold-off of ``2 * INIT_PERIOD`` (128) cycles, in which further answers
-are dropped. The hold-off must exceed the INIT round trip. A lost answer is
-replaced by the answer to a later periodic INIT, which costs at most three
-INIT periods.
+Every INIT carries the active flag of its sender, and an INIT with active set
+is never answered. Two ACTIVE sides that each receive an INIT sent shortly
+before the other side went ACTIVE would otherwise answer each other forever. A
+lost answer is replaced by the answer to the peer's next periodic INIT.
 
 Receive limits
 --------------
@@ -174,16 +178,85 @@ limits that the peer already holds.
 Low-power idle
 --------------
 
-Low-power idle is not built yet. The unit never enters LP and drives
-``o_phy_lp_req`` low in every build. ``i_phy_lp_ack``, ``i_lp_enable``,
-``i_lp_entry_delay`` and the idle inputs (``i_tx_idle``, ``i_sched_busy``,
-``i_ingress_busy``, ``i_tunnel_busy``, ``i_time_req``) are not used.
+Low-power idle is built with ``LP_EN`` and enabled by ``i_lp_enable``
+(``LP_CTRL.ENABLE``). A side is idle in a cycle when all of these hold:
+
+.. list-table::
+   :header-rows: 1
+
+   * - input
+     - idle when
+   * - ``i_lp_enable``
+     - high
+   * - ``i_tx_idle``
+     - high. Every DATA flit is acknowledged, nothing is granted or in
+       assembly, and no ack or credit news is unsent.
+   * - ``i_sched_busy``, ``i_ingress_busy``, ``i_tunnel_busy``
+     - low
+   * - ``i_time_req``
+     - low
+   * - INIT request
+     - none outstanding
+
+An ACTIVE side counts its idle cycles, and any cycle that is not idle or not
+in ACTIVE clears the count. Once the side has been idle for
+``i_lp_entry_delay`` consecutive cycles (``LP_CTRL.DELAY``, default 256) it
+enters LP. ``o_phy_lp_req`` rises in the second LP cycle, provided the side
+is still idle in the first, so it rises exactly ``i_lp_entry_delay`` + 1
+cycles after the first idle cycle. A delay of 0 behaves as 1. Entry waits one
+cycle when an INIT arrives in the last cycle of the count.
+
+The PHY raises ``i_phy_lp_ack`` on both sides only while both request, and no
+beats flow while it is high. The unit therefore drives ``o_tx_enable`` and
+``o_rx_enable`` low while ``i_phy_lp_ack`` is high. The input gates the
+enables directly because the acknowledge may stay high for a cycle or more
+after the request falls. While the request is high and the acknowledge is
+still low, the peer may be sending, so ``o_rx_enable`` stays high and the
+receiver keeps taking flits.
+
+``o_tx_enable`` is held low for the whole of LP, and the request waits for
+the second LP cycle. The transmitter registers its beats, so a flit that
+starts in a cycle reaches the PHY one and two cycles later. The ACK refresh
+can start a flit without clearing ``i_tx_idle`` in that cycle, and when this
+happens in the last ACTIVE cycle, the flit makes the side busy in the first
+LP cycle and cancels the entry before any request. Any flit that started
+earlier has left the PHY port before the acknowledge can rise. Nothing needs
+to start in LP, because DATA and ACK flits wait for the return to ACTIVE, and
+a due TIME flit or a pending INIT keeps the side out of LP.
+
+LP returns to ACTIVE, and ``o_phy_lp_req`` falls in the next cycle, as soon
+as the side stops being idle, ``i_phy_lp_ack`` falls, or an INIT arrives.
+The count then starts again from zero. A received DATA flit is covered by
+``i_tx_idle``, because it creates ack news. Ingress data, a tunnel access, a
+due TIME flit and transmit work are covered by the other idle inputs. The
+link resumes without a retrain. Retrain causes, a peer reset and
+``i_restart_req`` are taken in LP as in ACTIVE, so a fall of
+``i_phy_train_done`` in LP retrains.
+
+A side may request while its peer does not, because the peer is busy or has
+low power disabled. The acknowledge then stays low and beats still flow. DATA
+from the peer wakes the side when its flit is checked, and the acknowledgment
+goes out at once, so the peer does not wait for its replay timer.
+
+``o_active`` is low in LP, so ``bl_sched`` grants nothing there. Work that
+arrives in LP is granted, and an acknowledgment is sent, after the one cycle
+that the return to ACTIVE takes.
+
+``i_lp_entry_delay`` must be at least the PHY's one-way latency in cycles. A
+smaller delay lets the last flit sent before the idle run still be in flight
+when the acknowledge rises, and the peer's receiver, disabled by the
+acknowledge, loses it.
+
+With ``LP_EN`` = 0 the unit never enters LP and ``o_phy_lp_req`` stays low.
+The idle inputs and ``i_phy_lp_ack`` are then ignored.
 
 Assertions
 ----------
 
 The unit checks that INIT requests are made only in INIT and ACTIVE with none
 outstanding, that ``o_flush`` comes only with a fresh side outside ACTIVE, that
-``o_resume`` comes only in ACTIVE, that LP is never entered, that every state
-change is one of the transitions in the table above, and that
-``o_phy_train_req`` is low in reset.
+``o_resume`` comes only in ACTIVE, and that every state change is one of the
+transitions in the table above. For low power it checks that
+``o_phy_lp_req`` is high only in LP, that it stays low and LP is never entered
+with ``LP_EN`` = 0, that both enables are low while ``i_phy_lp_ack`` is high,
+and that ``o_tx_enable`` is low in LP.

@@ -80,6 +80,10 @@ module bl_link #(
   logic resume_nxt;
   logic [WIRE_SEQ_WIDTH-1:0] resume_seq_r;
   logic enable_r;
+  logic lp_req_r;
+  logic lp_ack_r;
+  logic [15:0] idle_count_r;
+  logic [15:0] idle_count_nxt;
 
   // message classification
   logic linked;
@@ -93,8 +97,11 @@ module bl_link #(
   logic answer;
   logic latch_local;
   logic latch_peer;
+  logic lp_idle;
+  logic lp_delay_done;
+  logic lp_ack_fall;
 
-  assign linked = state_r == LINK_INIT || state_r == LINK_ACTIVE;
+  assign linked = state_r == LINK_INIT || state_r == LINK_ACTIVE || state_r == LINK_LP;
   assign msg_valid = i_init_valid && linked;
 
   always_comb begin
@@ -110,6 +117,13 @@ module bl_link #(
 
   assign train_fall = train_done_r && !i_phy_train_done;
   assign retrain_cause = train_fall || i_replay_limit || i_retrain_req;
+
+  // low-power idle conditions
+  assign lp_idle = LP_EN && i_lp_enable && i_tx_idle && !i_sched_busy && !i_ingress_busy
+    && !i_tunnel_busy && !i_time_req && !init_pending_r;
+  assign lp_delay_done = 17'(idle_count_r) + 17'd1 >= 17'(i_lp_entry_delay);
+  assign lp_ack_fall = lp_ack_r && !i_phy_lp_ack;
+  assign idle_count_nxt = (state_r == LINK_ACTIVE && lp_idle) ? idle_count_r + 1'b1 : '0;
 
   // state machine
   always_comb begin
@@ -142,7 +156,8 @@ module bl_link #(
         end
       end
 
-      LINK_INIT, LINK_ACTIVE: begin
+      // LP takes INITs and retrain causes as ACTIVE does
+      LINK_INIT, LINK_ACTIVE, LINK_LP: begin
         if (retrain_cause) begin
           state_nxt   = LINK_RETRAIN;
           retrain_nxt = 1'b1;
@@ -176,6 +191,15 @@ module bl_link #(
         state_nxt = LINK_DOWN;
       end
     endcase
+
+    // low-power entry and exit
+    if (state_r == LINK_ACTIVE && state_nxt == LINK_ACTIVE && !msg_valid && lp_idle
+        && lp_delay_done) begin
+      state_nxt = LINK_LP;
+    end
+    if (state_r == LINK_LP && state_nxt == LINK_LP && (msg_valid || !lp_idle || lp_ack_fall)) begin
+      state_nxt = LINK_ACTIVE;
+    end
 
     // a restart discards own state and trains again from scratch
     if (i_restart_req) begin
@@ -217,10 +241,10 @@ module bl_link #(
       end else if (timer_r != '0) begin
         timer_nxt = timer_r - 1'b1;
       end
-    end else if (state_nxt == LINK_ACTIVE) begin
+    end else if (state_nxt == LINK_ACTIVE || state_nxt == LINK_LP) begin
       // one INIT with active set on arrival, and one answer per INIT from a side
       // that is not active yet
-      init_req_nxt = (state_r != LINK_ACTIVE || answer) && !init_pending_nxt;
+      init_req_nxt = (state_r == LINK_INIT || answer) && !init_pending_nxt;
       timer_nxt = '0;
     end else if (state_nxt == LINK_RETRAIN) begin
       init_pending_nxt = 1'b0;
@@ -255,6 +279,9 @@ module bl_link #(
       retrain_r <= 1'b0;
       resume_r <= 1'b0;
       enable_r <= 1'b0;
+      lp_req_r <= 1'b0;
+      lp_ack_r <= 1'b0;
+      idle_count_r <= '0;
     end else begin
       state_r <= state_nxt;
       fresh_r <= fresh_nxt;
@@ -269,7 +296,10 @@ module bl_link #(
       peer_reset_r <= peer_reset_nxt;
       retrain_r <= retrain_nxt;
       resume_r <= resume_nxt;
-      enable_r <= state_nxt == LINK_INIT || state_nxt == LINK_ACTIVE;
+      enable_r <= state_nxt == LINK_INIT || state_nxt == LINK_ACTIVE || state_nxt == LINK_LP;
+      lp_req_r <= state_nxt == LINK_LP && state_r == LINK_LP;
+      lp_ack_r <= i_phy_lp_ack && LP_EN;
+      idle_count_r <= idle_count_nxt;
     end
   end
 
@@ -354,24 +384,27 @@ module bl_link #(
   // outputs
   // gated with reset so the request is low in the first reset cycle too
   assign o_phy_train_req = train_req_r && i_rst_n;
-  assign o_phy_lp_req = 1'b0;
+  assign o_phy_lp_req = lp_req_r && LP_EN;
   assign o_init_req = init_req_r;
   assign o_init_fresh = fresh_r;
   assign o_init_seen = seen_r;
   assign o_state = state_r;
   assign o_active = state_r == LINK_ACTIVE;
-  assign o_tx_enable = enable_r;
-  assign o_rx_enable = enable_r;
+  // the acknowledge gates the enables directly because it may stay high for a
+  // cycle or more after the request falls. the transmitter is off for all of
+  // LP, and the request waits for the second LP cycle, so a flit that started
+  // in the last ACTIVE cycle has left the output register before the
+  // acknowledge can rise.
+  assign o_tx_enable = enable_r && state_r != LINK_LP && !(LP_EN && i_phy_lp_ack);
+  assign o_rx_enable = enable_r && !(LP_EN && i_phy_lp_ack);
   assign o_flush = flush_r;
   assign o_resume = resume_r;
   assign o_resume_seq = resume_seq_r;
   assign o_retrain = retrain_r;
   assign o_peer_reset = peer_reset_r;
 
-  // low-power idle is not built yet
-  logic unused_lp;
-  assign unused_lp = ^{i_phy_lp_ack, i_lp_enable, i_lp_entry_delay, i_tx_idle, i_sched_busy,
-                       i_ingress_busy, i_tunnel_busy, i_time_req, i_init_msg.credit};
+  logic unused_credit;
+  assign unused_credit = ^i_init_msg.credit;
 
 `ifndef SYNTHESIS
   logic past_valid_r;
@@ -398,9 +431,23 @@ module bl_link #(
     init_req_nxt |-> !init_pending_r || i_init_sent)
   else $error("bl_link: second INIT requested before the first was sent");
 
-  a_no_lp :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state != LINK_LP && !o_phy_lp_req)
-  else $error("bl_link: low-power state entered");
+  a_lp_req_state :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phy_lp_req |-> o_state == LINK_LP)
+  else $error("bl_link: low-power request in state %s", o_state.name());
+
+  a_lp_built :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    LP_EN || (!o_phy_lp_req && o_state != LINK_LP))
+  else $error("bl_link: low power requested without LP_EN");
+
+  a_lp_quiet :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_phy_lp_ack |-> !o_tx_enable && !o_rx_enable)
+  else $error("bl_link: beats enabled while the PHY is in low power");
+
+  a_lp_no_start :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state == LINK_LP |-> !o_tx_enable)
+  else $error("bl_link: transmitter enabled in LP");
 
   a_transition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && state_r != $past(
@@ -413,7 +460,9 @@ module bl_link #(
       state_r
   ) == LINK_INIT && state_r inside {LINK_ACTIVE, LINK_RETRAIN}) || ($past(
       state_r
-  ) == LINK_ACTIVE && state_r inside {LINK_INIT, LINK_RETRAIN}) || ($past(
+  ) == LINK_ACTIVE && state_r inside {LINK_INIT, LINK_RETRAIN, LINK_LP}) || ($past(
+      state_r
+  ) == LINK_LP && state_r inside {LINK_ACTIVE, LINK_INIT, LINK_RETRAIN}) || ($past(
       state_r
   ) == LINK_RETRAIN && state_r == LINK_TRAIN))
   else $error("bl_link: illegal transition %0d to %0d", $past(state_r), state_r);
