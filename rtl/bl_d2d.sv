@@ -120,6 +120,7 @@ module bl_d2d #(
   logic m_axil_arvalid;
   logic m_axil_rready;
   logic phy_tx_valid;
+  logic phy_trained_r;
   logic phy_train_req;
   logic phy_lp_req;
 
@@ -282,6 +283,16 @@ module bl_d2d #(
 
   assign o_link_state = link_state;
 
+  // beats stop one cycle after the PHY drops training, because the transmit
+  // enable from bl_link reaches the end of the flit pipeline later than that
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      phy_trained_r <= 1'b0;
+    end else begin
+      phy_trained_r <= i_phy_train_done;
+    end
+  end
+
   // no port takes or offers a transfer while the instance is in reset, which
   // includes the cycle before the first reset edge, when the flops are not yet reset
   assign o_s_axis_tready = s_axis_tready & {NUM_CHANNELS{i_rst_n}};
@@ -297,7 +308,7 @@ module bl_d2d #(
   assign o_m_axil_bready = m_axil_bready & i_rst_n;
   assign o_m_axil_arvalid = m_axil_arvalid & i_rst_n;
   assign o_m_axil_rready = m_axil_rready & i_rst_n;
-  assign o_phy_tx_valid = phy_tx_valid & i_rst_n;
+  assign o_phy_tx_valid = phy_tx_valid & i_rst_n & phy_trained_r;
   assign o_phy_train_req = phy_train_req & i_rst_n;
   assign o_phy_lp_req = phy_lp_req & i_rst_n;
 
