@@ -29,9 +29,14 @@ Testbench
    * - ``dv/tb/bl_apb_master.sv``
      - APB4 manager, one access at a time
    * - ``dv/tb/bl_axil_manager.sv``, ``dv/tb/bl_axil_subordinate.sv``
-     - AXI4-Lite manager on the subordinate port and an always-ready
-       subordinate on the manager port. The subordinate answers a read of
-       address ``a`` with ``a ^ 0x5A5A0000``.
+     - AXI4-Lite manager on the subordinate port and a subordinate model on
+       the manager port. The manager runs one access at a time from a task,
+       or in queued mode issues a list of accesses in order, with a read and
+       a write overlapping, random W delay and random RREADY and BREADY. The
+       subordinate serves one read and one write at a time with random ready
+       and response delay (none by default), can hold the next read for a
+       set number of cycles, logs every access it serves and answers a read
+       of address ``a`` with ``a ^ 0x5A5A0000``.
 
 Every run starts from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on. Every random choice comes
@@ -73,6 +78,14 @@ die ``L`` edges later. ``L`` is 8 in each direction and is set by
    * - bit flips
      - task ``flip(direction, beats_ahead, mask)`` XORs ``mask`` into a chosen
        future beat
+   * - flit corruption
+     - function ``corrupt_beat(direction, beat, mask)`` XORs ``mask`` into a
+       beat that is still in the line, found by its number among the valid
+       beats of that direction
+   * - INIT rewrite
+     - ``init_clear[direction]`` clears those bits of INIT payload byte 0 and
+       recomputes the CRC. A flit whose CRC was already wrong is passed
+       unchanged.
    * - low power
      - ``i_phy_lp_ack`` rises on both sides one cycle after both request, and
        falls when either request falls
@@ -80,6 +93,20 @@ die ``L`` edges later. ``L`` is 8 in each direction and is set by
      - a beat sent while the sender's ``train_done`` is low or its
        ``lp_ack`` is high is not delivered. The wire monitor accepts such
        beats only in the two cycles after ``train_done`` falls.
+
+Error injection
+~~~~~~~~~~~~~~~
+
+Directed errors are chosen from what the wire monitor decoded on the
+transmit side. A rule names the direction and any of: flit kind, sequence
+number, the NAK bit, a DATA flit holding an eop segment of a given channel,
+its piece count, and whether replays count. It skips a number of matching
+flits and then corrupts a number of them. The testbench flips bit 224 (a CRC
+bit) of beat 1 of each chosen flit half a cycle after the beat entered the
+line, so the receiver drops the flit whole and the sender's view is
+unchanged. Random errors call ``flip`` after a valid beat with probability
+one in ``+error_rate=`` and flip one random bit, or two in a quarter of the
+cases.
 
 Reference model
 ~~~~~~~~~~~~~~~
@@ -158,6 +185,8 @@ to ``build/top/<name>_<seed>.log`` and every ``RESULT`` line to
      - run only the named tests
    * - ``TOP_GEN="-GTUNNEL_EN=0"``
      - build both instances without an option (``TIME_EN``, ``LP_EN`` alike)
+   * - ``TOP_GEN="-GTUNNEL_EN_B=0"``
+     - build die B alone without the tunnel (``TUNNEL_EN_A`` alike)
    * - ``TOP_JOBS``, ``TOP_TIMEOUT``
      - parallel runs and the time-out per run in seconds
 
@@ -266,6 +295,150 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        admission sequence below, then traffic
      - every read as expected and PSLVERR exactly where expected
      - register map, admission cap
+   * - ``bit_errors``
+     - every port backlogged with 1 to 400 byte packets for 12,000 cycles,
+       random bit flips in both directions at one beat in 50, 200 and 1,000
+       (three runs)
+     - every packet exact, credits balanced, ``CNT_CRC_ERROR`` of each
+       receiver nonzero and at most the beats flipped toward it, equal to
+       ``o_err_count``, ``CNT_REPLAY`` of each sender nonzero
+     - go-back-N under random errors
+   * - ``crc_eop_stalled``
+     - die B egress port 3 held not ready, 6 packets of 40 to 150 bytes on
+       channel 3 from A and 3 on every other channel, the first two DATA
+       flits from A that hold an eop segment of channel 3 corrupted, the
+       stall released 2,000 cycles later
+     - nothing delivered on channel 3 during the stall, then every packet
+       exact, ``CNT_SEG_DROP`` zero
+     - requirements, corner cases
+   * - ``crc_ack_flit``
+     - traffic from A only, so B sends ACK flits. Three rounds each corrupt
+       one ACK flit during traffic, and one more is corrupted on the idle
+       link
+     - every packet exact, credits balanced, A counts 4 CRC errors and no
+       retrain
+     - requirements, corner cases
+   * - ``seq_wrap_replay``
+     - every port of A backlogged. Once 80 DATA flits have been sent the
+       original of seq 62 is corrupted, then the next flit with seq 63 and
+       then seq 0, replays included
+     - every packet exact, at least one replay
+     - sequence wrap during a replay
+   * - ``crc_three_piece``
+     - ``HOLD_CYCLES`` 6, 75% source gaps and 1 to 40 byte packets on
+       half the ports each way, so segments are short and DATA flits carry
+       three pieces. Three three-piece flits are corrupted each way
+     - every packet exact, piece debt at most one on the wire, replays
+       included, at least four flits corrupted
+     - design review, finding 1
+   * - ``lost_nak``
+     - 8 packets on channels 0 to 3 each way, one DATA flit from A corrupted
+       and then the flit from B that carries the NAK
+     - every packet exact, A counts 1 to 8 replays and no retrain
+     - replay timer
+   * - ``retrain``
+     - every port backlogged for 9,000 cycles, the PHY model forces two
+       retrains (40 and 300 cycles) mid-traffic
+     - every packet exact, credits balanced, each die counts exactly 2
+       retrains and no segment drop
+     - retrain loses nothing
+   * - ``retrain_replay``
+     - as ``retrain``, with each retrain forced 2L + 12 cycles after a
+       corrupted DATA flit (L the line delay), while the replay runs
+     - as ``retrain``
+     - retrain during a replay
+   * - ``replay_limit``
+     - ``REPLAY_TIMEOUT`` 300 on A, channels 0 to 7 backlogged, every DATA
+       flit from A corrupted, replays included, until A leaves ACTIVE
+     - A leaves ACTIVE within 6,000 cycles, counts exactly 1 retrain and at
+       least 4 replays, every packet exact, no segment drop
+     - replay limit
+   * - ``reset_a_init``, ``reset_b_init``
+     - as ``reset_a`` and ``reset_b``, with the first two INIT flits each way
+       after the reset corrupted, an AXI4-Lite read started in the first
+       cycle out of reset, and the die that was reset leaving training 37
+       (A) or 53 (B) cycles after the other
+     - as ``reset_a`` and ``reset_b``, and the read as in
+       ``reset_first_cycle``
+     - design review, finding 2
+   * - ``reserve_retrain``
+     - ``RESERVE`` set to 8 on channels 0 to 7 and 2 on the rest on both
+       dies, every port backlogged, four egress ports held not ready on each
+       die so the pool fills, a retrain forced mid-traffic, the stalls
+       released 2,000 cycles later
+     - every packet exact, credits balanced, ``CNT_SEG_DROP`` zero on both
+       dies
+     - limits latched until a fresh start
+   * - ``error_counters``
+     - ``IRQ_ENABLE`` bits 0 and 4 set, three rounds of a few packets from
+       A with one DATA flit corrupted in each, every round drained before
+       the next. Then the counters and status cleared, the causes disabled
+       and one more flit corrupted
+     - B counts exactly 3 CRC errors and A exactly 3 replays, in the
+       registers and on ``o_err_count`` and ``o_replay_count``, nothing the
+       other way. IRQ_STATUS bit 0 on B and bit 4 on A, ``o_irq`` high, low
+       after the clear and with the causes disabled. B counts 1 after the
+       clear
+     - error counters and interrupt
+   * - ``tunnel_traffic``
+     - 48 random reads and writes from each die at once in queued mode, with
+       60% ready on both AXI4-Lite ports, far responses delayed 0 to 24
+       cycles and stream traffic on half the channels
+     - every access OKAY, read data from the far model, the far manager
+       port issues exactly those accesses with the same write data and in
+       arrival order
+     - register tunnel
+   * - ``tunnel_retrain``
+     - a read held 300 cycles by the far model across a forced retrain of
+       100 cycles. Then ``TUNNEL_TIMEOUT`` 600 and a write issued into a
+       forced retrain of 1,500 cycles, then a read and a write
+     - the first read OKAY with its data, the write SLVERR 600 to 664
+       cycles after it was queued, ``o_irq`` high with bit 7 enabled,
+       ``CNT_TUNNEL_TIMEOUT`` 1, the last two OKAY
+     - access across a retrain
+   * - ``tunnel_far_reset``
+     - a read held by B, then B reset for 40 cycles, then a read, a write
+       and a read
+     - the first read SLVERR with zero within 2,500 cycles of the reset, A
+       counts one peer reset, the later accesses OKAY with their own data
+     - design review, finding 3
+   * - ``tunnel_stale``
+     - ``TUNNEL_TIMEOUT`` 800 on A, the first read held 1,200 cycles by B,
+       then a read, a write and a read issued while B still holds it
+     - the first read SLVERR 800 to 864 cycles after it was queued, the
+       later accesses OKAY with their own data, ``CNT_TUNNEL_TIMEOUT`` and
+       ``CNT_TUNNEL_STALE`` 1 on A
+     - design review, finding 3
+   * - ``tunnel_one_sided``
+     - die B without a tunnel, either built so (``-GTUNNEL_EN_B=0``) or
+       imitated in the default build by clearing the tunnel bit of its INIT
+       flits on the way to A. 8 accesses from each die, then traffic
+     - A's ``LINK_STATUS`` bit 4 clear, every access from A SLVERR with zero
+       within 16 cycles of being queued, the same from B when B is built
+       without the tunnel, nothing issued on B's manager port
+     - tunnel absent on one side
+   * - ``lp_idle``
+     - ``LP_CTRL`` enabled with a delay of 100 on both dies, traffic, then
+       idle. Wakes by a packet offered at A, one at B and a tunnel read
+       from B, each followed by idle
+     - both dies in LP with ``lp_ack`` high within 3,000 cycles of the
+       drain after every wake, no flit sent in 600 idle cycles, every packet
+       exact, the read OKAY, no replay, retrain or segment drop
+     - low-power idle
+   * - ``lp_outstanding``
+     - ``LP_CTRL`` delay 50 on both, ``REPLAY_TIMEOUT`` 4,000 and
+       ``REPLAY_LIMIT`` 15 on A. After entry a packet is offered at A while
+       every flit from B is corrupted for 2,500 cycles
+     - A never raises ``o_phy_lp_req`` in that window, then the packet
+       arrives and both dies return to LP
+     - no entry with flits unacknowledged
+   * - ``lp_one_sided``
+     - ``LP_CTRL`` enabled on A only (delay 50). Ten packets from B and three
+       from A on random channels, 300 to 700 cycles apart
+     - every DATA flit from B acknowledged in a flit from A within 128
+       cycles of its transmission, ``lp_ack`` low, no replay, retrain or
+       segment drop, every packet exact
+     - low power enabled on one side
 
 The admission sequence writes ``RATE[0]`` = 5,000 and ``RATE[1]`` = 734
 (sum 5,734, accepted), then ``RATE[2]`` = 1 (refused, register unchanged,
@@ -336,3 +509,36 @@ uses the reading below.
   TREADY low for at most 8 consecutive cycles while TVALID is high.
 - An AXI4-Lite access issued before the link is up may complete either way,
   OKAY after the link comes up or SLVERR, within the tunnel timeout.
+- A flit with a wrong CRC is counted once in ``CNT_CRC_ERROR`` whatever its
+  kind. Every delivered flit with a flipped bit fails the CRC, so the count
+  is at most the number of beats flipped toward that die.
+- Every NAK starts exactly one replay, counted once in ``CNT_REPLAY``. With
+  one corrupted DATA flit at a time and no lost NAK the replay timer never
+  expires, so each such flit costs exactly one replay.
+- A retrain forced by the PHY, where ``i_phy_train_done`` falls on both
+  sides, is counted once in ``CNT_RETRAIN`` on each die. A retrain after the
+  replay limit is counted once on the die that reached the limit, and the
+  fall of ``i_phy_train_done`` that it causes is not counted again.
+- A ``RESERVE`` change before a retrain is checked only for its effect at
+  the ports: nothing is lost and no segment is dropped. Which limits the
+  sender then uses is not observed.
+- Tunnel timeouts are measured from the cycle the access is queued (the AR
+  handshake for a read, the later of the AW and W handshakes for a write).
+  An access that times out must end within 64 cycles of its timer expiring.
+  "At once" is read as within 16 cycles of being queued.
+- An access outstanding at a peer reset must end with SLVERR within 2,500
+  cycles of the reset, the time the survivor needs to retrain and receive
+  the fresh INIT.
+- A peer without a tunnel can be imitated by clearing bit 2 of the INIT
+  payload on the way, because the peer options are taken only from INIT.
+  The accesses of the die that still sees a tunnel at its peer may end
+  either way and are not checked.
+- Low-power entry is checked as ``o_link_state`` LP on both dies with
+  ``i_phy_lp_ack`` high. ``LP_CTRL.DELAY`` is kept below ``ACK_REFRESH`` so
+  that the test does not depend on whether an ACK refresh restarts the
+  entry delay.
+- "Acknowledged at once" is read as an ack covering the DATA flit in a flit
+  sent by the receiving die within 128 cycles of the DATA flit leaving the
+  sender, which is far below ``REPLAY_TIMEOUT``. A die with LP enabled may
+  hold ``o_phy_lp_req`` high while its peer never requests, and
+  ``i_phy_lp_ack`` then stays low.

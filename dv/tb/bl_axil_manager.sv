@@ -1,5 +1,7 @@
 module bl_axil_manager (
+  input  int          i_die,
   input  logic        i_clk,
+  input  logic        i_rst_n,
   output logic        o_awvalid,
   input  logic        i_awready,
   output logic [31:0] o_awaddr,
@@ -20,6 +22,8 @@ module bl_axil_manager (
   input  logic [31:0] i_rdata,
   input  logic [1:0]  i_rresp
 );
+
+  import bl_tb_pkg::*;
 
   initial begin
     o_awvalid = 1'b0;
@@ -89,5 +93,102 @@ module bl_axil_manager (
     o_wvalid <= 1'b0;
     o_bready <= 1'b0;
   endtask
+
+  // queued mode: accesses from axil_requests are issued in order with random timing, reads and
+  // writes overlapping, and every completion goes to axil_results
+  bl_random rng;
+  axil_access_t read_current;
+  axil_access_t write_current;
+  axil_access_t read_wait[$];
+  axil_access_t write_wait[$];
+  bit read_active;
+  bit write_active;
+  bit address_done;
+  bit data_done;
+  bit data_shown;
+
+  always @(posedge i_clk) begin
+    if (rng == null) rng = new(mix_seed(seed_base, 3000 + i_die));
+    if (axil_queued[i_die]) begin
+      if (!i_rst_n) begin
+        // the die drops its accesses, so nothing will answer them
+        read_active = 1'b0;
+        write_active = 1'b0;
+        read_wait.delete();
+        write_wait.delete();
+      end else begin
+        if (o_arvalid && i_arready) begin
+          read_current.address_cycle = cycle;
+          read_current.queued_cycle = cycle;
+          read_wait.push_back(read_current);
+          read_active = 1'b0;
+        end
+        if (o_awvalid && i_awready) begin
+          address_done = 1'b1;
+          write_current.address_cycle = cycle;
+        end
+        if (o_wvalid && i_wready) data_done = 1'b1;
+        if (write_active && address_done && data_done) begin
+          write_current.queued_cycle = cycle;
+          write_wait.push_back(write_current);
+          write_active = 1'b0;
+        end
+
+        if (i_rvalid && o_rready) begin
+          axil_access_t access;
+          if (read_wait.size() == 0) begin
+            error($sformatf("die %s AXI4-Lite subordinate port: R beat with no read outstanding",
+                            i_die == 0 ? "A" : "B"));
+          end else begin
+            access = read_wait.pop_front();
+            access.data = i_rdata;
+            access.response = i_rresp;
+            access.done_cycle = cycle;
+            axil_results[i_die].push_back(access);
+          end
+        end
+        if (i_bvalid && o_bready) begin
+          axil_access_t access;
+          if (write_wait.size() == 0) begin
+            error($sformatf("die %s AXI4-Lite subordinate port: B beat with no write outstanding",
+                            i_die == 0 ? "A" : "B"));
+          end else begin
+            access = write_wait.pop_front();
+            access.response = i_bresp;
+            access.done_cycle = cycle;
+            axil_results[i_die].push_back(access);
+          end
+        end
+
+        if (axil_requests[i_die].size() > 0 && rng.chance(70)) begin
+          axil_access_t next;
+          next = axil_requests[i_die][0];
+          if (next.write && !write_active) begin
+            void'(axil_requests[i_die].pop_front());
+            write_current = next;
+            write_active = 1'b1;
+            address_done = 1'b0;
+            data_done = 1'b0;
+            data_shown = 1'b0;
+          end else if (!next.write && !read_active) begin
+            void'(axil_requests[i_die].pop_front());
+            read_current = next;
+            read_active = 1'b1;
+          end
+        end
+      end
+
+      if (write_active && !data_done && !data_shown) data_shown = rng.chance(60);
+      o_arvalid <= read_active;
+      o_araddr <= read_current.address;
+      o_awvalid <= write_active && !address_done;
+      o_awaddr <= write_current.address;
+      o_wvalid <= write_active && !data_done && data_shown;
+      o_wdata <= write_current.data;
+      o_wstrb <= 4'hF;
+      o_rready <= rng.chance(axil_ready_percent[i_die]);
+      o_bready <= rng.chance(axil_ready_percent[i_die]);
+    end
+  end
 
 endmodule

@@ -19,7 +19,13 @@ module bl_phy_model #(
   int latency[2];
   int train_delay;
   logic [256:0] line[2][MAX_LATENCY];
+  longint line_beat[2][MAX_LATENCY];
   longint beat_count[2];
+
+  // flags cleared in INIT payload byte 0 on the way through, with the CRC redone
+  logic [7:0] init_clear[2];
+  bit previous_beat0[2];
+  logic [255:0] previous_data[2];
 
   // pending bit flips, matched by beat number
   longint flip_beat[2][$];
@@ -48,6 +54,7 @@ module bl_phy_model #(
         $finish;
       end
       phy_latency[d] = latency[d];
+      init_clear[d] = 8'h00;
       for (int i = 0; i < MAX_LATENCY; i++) line[d][i] = '0;
     end
     o_train_done = 2'b00;
@@ -59,6 +66,17 @@ module bl_phy_model #(
     flip_beat[direction].push_back(beat_count[direction] + beats_ahead);
     flip_mask[direction].push_back(mask);
   endtask
+
+  // flip bits of a beat already in the line, found by its beat number
+  function automatic bit corrupt_beat(input int direction, input longint beat, input logic [255:0] mask);
+    for (int i = 0; i < latency[direction]; i++) begin
+      if (line[direction][i][256] && line_beat[direction][i] == beat) begin
+        line[direction][i][255:0] ^= mask;
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
 
   // hold train_done low on both sides for the given cycles, then train again
   task automatic force_retrain(input int cycles);
@@ -94,7 +112,11 @@ module bl_phy_model #(
     // beats in flight
     for (int d = 0; d < 2; d++) begin
       logic [256:0] entry;
+      logic [255:0] rewritten;
+      bit beat0;
+      bit rewrite;
       entry = {i_tx_valid[d], i_tx_data[d]};
+      beat0 = i_tx_valid[d] && !previous_beat0[d];
       if (i_tx_valid[d]) begin
         for (int i = 0; i < flip_beat[d].size(); i++) begin
           if (flip_beat[d][i] == beat_count[d]) begin
@@ -106,12 +128,27 @@ module bl_phy_model #(
         end
         beat_count[d]++;
       end
+      rewrite = i_tx_valid[d] && !beat0 && previous_data[d][2:0] == 3'd4 &&
+                (previous_data[d][39:32] & init_clear[d]) != 8'h00 &&
+                crc32({entry[223:0], previous_data[d]}, 60) == entry[255:224];
+      rewritten = previous_data[d];
+      if (rewrite) begin
+        rewritten[39:32] &= ~init_clear[d];
+        entry[255:224] = crc32({entry[223:0], rewritten}, 60);
+      end
+      previous_beat0[d] = beat0 && link_up;
+      previous_data[d] = entry[255:0];
       if (i_tx_valid[d] && (!o_train_done[d] || o_lp_ack[d])) begin
         entry[256] = 1'b0;
         dropped_beats[d]++;
       end
-      for (int i = MAX_LATENCY - 1; i > 0; i--) line[d][i] <= line[d][i-1];
+      for (int i = MAX_LATENCY - 1; i > 0; i--) begin
+        line[d][i] <= line[d][i-1];
+        line_beat[d][i] <= line_beat[d][i-1];
+      end
       line[d][0] <= entry;
+      line_beat[d][0] <= beat_count[d] - 1;
+      if (rewrite) line[d][1][255:0] <= rewritten;
       if (!link_up) for (int i = 0; i < MAX_LATENCY; i++) line[d][i] <= '0;
     end
   end

@@ -46,10 +46,33 @@ package bl_tb_pkg;
   bit sink_stall[NUM_DIES][NUM_PORTS];
   longint seed_base;
 
+  // register tunnel accesses, indexed by die
+  typedef struct {
+    bit write;
+    logic [31:0] address;
+    logic [31:0] data;
+    logic [1:0] response;
+    longint address_cycle;
+    longint queued_cycle;
+    longint done_cycle;
+  } axil_access_t;
+
+  bit axil_queued[NUM_DIES];
+  axil_access_t axil_requests[NUM_DIES][$];
+  axil_access_t axil_results[NUM_DIES][$];
+  axil_access_t axil_served[NUM_DIES][$];
+  int axil_ready_percent[NUM_DIES] = '{100, 100};
+  int axil_delay_max[NUM_DIES];
+  int axil_hold_next_read[NUM_DIES];
+
   function automatic void error(string message);
     error_count++;
     if (error_count <= 40) $display("ERROR cycle %0d: %s", cycle, message);
     if (error_count == 41) $display("ERROR further errors not printed");
+  endfunction
+
+  function automatic logic [31:0] axil_read_value(logic [31:0] address);
+    return address ^ 32'h5A5A_0000;
   endfunction
 
   function automatic int popcount8(logic [7:0] value);
@@ -483,6 +506,21 @@ package bl_tb_pkg;
     int stored_pieces[64];
     int stored_bytes[64];
 
+    logic [15:0] stored_eop[64];
+
+    // last flit decoded
+    bit flit_seen;
+    longint beats;
+    longint flit_beat;
+    logic [2:0] flit_kind;
+    logic [5:0] flit_seq;
+    logic [5:0] flit_ack;
+    bit flit_nak;
+    bit flit_replay;
+    int flit_pieces;
+    logic [15:0] flit_eop;
+    longint data_sent_cycle[64];
+
     // credits
     int sent_class[NUM_CLASSES];
     int freed_advertised[NUM_CLASSES];
@@ -520,6 +558,8 @@ package bl_tb_pkg;
     endfunction
 
     function void sample(bit in_reset, bit trained, bit valid, logic [255:0] data);
+      flit_seen = 1'b0;
+      if (valid) beats++;
       if (in_reset) begin
         link_lost();
         return;
@@ -564,6 +604,15 @@ package bl_tb_pkg;
 
       flits++;
       kind_count[kind]++;
+      flit_seen = 1'b1;
+      flit_beat = beats - 1;
+      flit_kind = kind;
+      flit_seq = seq;
+      flit_ack = header[14:9];
+      flit_nak = header[15];
+      flit_replay = 1'b0;
+      flit_pieces = 0;
+      flit_eop = '0;
       if (crc != second[255:224]) begin
         error($sformatf("%s: CRC 0x%08h on the wire, 0x%08h computed, header 0x%08h", name,
                         second[255:224], crc, header));
@@ -602,9 +651,12 @@ package bl_tb_pkg;
     function void data_flit(logic [5:0] seq, logic [447:0] payload);
       int pieces;
       int data_bytes;
+      logic [15:0] eop;
 
       if (!synced || seq == next_seq) begin
-        parse(payload, pieces, data_bytes);
+        parse(payload, pieces, data_bytes, eop);
+        stored_eop[seq] = eop;
+        data_sent_cycle[seq] = cycle;
         stored[seq] = 1'b1;
         stored_payload[seq] = payload;
         stored_pieces[seq] = pieces;
@@ -613,6 +665,7 @@ package bl_tb_pkg;
         synced = 1'b1;
       end else if (stored[seq]) begin
         replayed_flits++;
+        flit_replay = 1'b1;
         if (stored_payload[seq] != payload)
           error($sformatf("%s: replay of seq %0d differs from the original payload", name, seq));
         pieces = stored_pieces[seq];
@@ -622,6 +675,8 @@ package bl_tb_pkg;
         return;
       end
 
+      flit_pieces = pieces;
+      flit_eop = stored_eop[seq];
       data_flits++;
       if (cycle >= window_start && cycle < window_end) begin
         window_data_flits++;
@@ -639,10 +694,12 @@ package bl_tb_pkg;
         error($sformatf("%s: piece debt %0d after DATA seq %0d with %0d pieces", name, piece_debt, seq, pieces));
     endfunction
 
-    function void parse(logic [447:0] payload, output int pieces, output int data_bytes);
+    function void parse(logic [447:0] payload, output int pieces, output int data_bytes,
+                        output logic [15:0] eop);
       int offset = 0;
       pieces = 0;
       data_bytes = 0;
+      eop = '0;
 
       if (carry > 0) begin
         int count = carry > FLIT_PAYLOAD ? FLIT_PAYLOAD : carry;
@@ -672,6 +729,7 @@ package bl_tb_pkg;
 
         pieces++;
         segments++;
+        if (channel < 16 && header[12]) eop[channel] = 1'b1;
         if (channel < 16) sent_class[header[17] ? 16 + channel : channel]++;
         else sent_class[channel == 16 ? 32 : 33]++;
 

@@ -1,7 +1,9 @@
 module tb_top #(
   parameter bit TUNNEL_EN = 1'b1,
   parameter bit TIME_EN = 1'b1,
-  parameter bit LP_EN = 1'b1
+  parameter bit LP_EN = 1'b1,
+  parameter bit TUNNEL_EN_A = TUNNEL_EN,
+  parameter bit TUNNEL_EN_B = TUNNEL_EN
 );
 
   import bl_tb_pkg::*;
@@ -10,6 +12,7 @@ module tb_top #(
   localparam int DIE_A = 0;
   localparam int DIE_B = 1;
   localparam logic [2:0] STATE_ACTIVE = 3'd3;
+  localparam logic [2:0] STATE_LP = 3'd5;
 
   // register addresses
   localparam logic [11:0] REG_ID = 12'h000;
@@ -22,7 +25,17 @@ module tb_top #(
   localparam logic [11:0] REG_HOLD_CYCLES = 12'h020;
   localparam logic [11:0] REG_RATE = 12'h080;
   localparam logic [11:0] REG_RESERVE = 12'h0C0;
+  localparam logic [11:0] REG_REPLAY_TIMEOUT = 12'h024;
+  localparam logic [11:0] REG_REPLAY_LIMIT = 12'h028;
+  localparam logic [11:0] REG_LP_CTRL = 12'h034;
+  localparam logic [11:0] REG_TUNNEL_TIMEOUT = 12'h038;
+  localparam logic [11:0] REG_CNT_CRC_ERROR = 12'h100;
+  localparam logic [11:0] REG_CNT_SEG_DROP = 12'h110;
+  localparam logic [11:0] REG_CNT_REPLAY = 12'h114;
+  localparam logic [11:0] REG_CNT_RETRAIN = 12'h118;
   localparam logic [11:0] REG_CNT_PEER_RESET = 12'h11C;
+  localparam logic [11:0] REG_CNT_TUNNEL_TIMEOUT = 12'h120;
+  localparam logic [11:0] REG_CNT_TUNNEL_STALE = 12'h124;
   localparam logic [31:0] ID_VALUE = 32'h424C_4432;
 
   logic clk = 1'b0;
@@ -119,7 +132,7 @@ module tb_top #(
   for (genvar d = 0; d < 2; d++) begin : g_die
     begin : g_rtl
       bl_d2d #(
-        .TUNNEL_EN(TUNNEL_EN),
+        .TUNNEL_EN(d == 0 ? TUNNEL_EN_A : TUNNEL_EN_B),
         .TIME_EN(TIME_EN),
         .LP_EN(LP_EN)
       ) u_dut (
@@ -261,7 +274,9 @@ module tb_top #(
     end
 
     bl_axil_manager u_axil_manager (
+      .i_die(d),
       .i_clk(clk),
+      .i_rst_n(rst_n[d]),
       .o_awvalid(s_awvalid[d]),
       .i_awready(s_awready[d]),
       .o_awaddr(s_awaddr[d]),
@@ -284,6 +299,7 @@ module tb_top #(
     );
 
     bl_axil_subordinate u_axil_subordinate (
+      .i_die(d),
       .i_clk(clk),
       .i_rst_n(rst_n[d]),
       .i_awvalid(m_awvalid[d]),
@@ -349,6 +365,107 @@ module tb_top #(
   always @(posedge clk) begin
     for (int d = 0; d < 2; d++) begin
       if (monitor[d] != null) monitor[d].sample(!rst_n[d], train_done[d], tx_valid[d] === 1'b1, tx_data[d]);
+      flit_sent(d);
+    end
+  end
+
+  // flit corruption, chosen from what the wire monitor decoded on the transmit side
+  typedef struct {
+    int direction;
+    int kind;
+    int seq;
+    bit nak;
+    int eop_channel;
+    int pieces;
+    bit originals;
+    int skip;
+    int count;
+  } corrupt_rule_t;
+
+  localparam logic [255:0] CRC_FLIP = 256'(1) << 224;
+
+  corrupt_rule_t corrupt_rules [$];
+  longint corrupt_pending [2][$];
+  int corrupted [2];
+  int random_one_in [2];
+  int random_flips [2];
+  bl_random error_rng;
+
+  // ack delay of one die's DATA flits, seen at the other transmitter
+  bit track_acks;
+  int track_from;
+  logic [5:0] ack_wait_seq [$];
+  longint ack_wait_cycle [$];
+  longint ack_delay_max;
+
+  function automatic void corrupt(int direction, int kind, int count, int skip = 0, int seq = -1,
+                                  bit nak = 1'b0, int eop_channel = -1, int pieces = 0,
+                                  bit originals = 1'b1);
+    corrupt_rules.push_back('{direction: direction, kind: kind, seq: seq, nak: nak,
+                              eop_channel: eop_channel, pieces: pieces, originals: originals,
+                              skip: skip, count: count});
+  endfunction
+
+  function automatic void match_rules(int d);
+    bl_flit_monitor flit = monitor[d];
+    foreach (corrupt_rules[i]) begin
+      if (corrupt_rules[i].direction != d || corrupt_rules[i].count == 0) continue;
+      if (corrupt_rules[i].kind != 0 && corrupt_rules[i].kind != int'(flit.flit_kind)) continue;
+      if (corrupt_rules[i].seq >= 0 && corrupt_rules[i].seq != int'(flit.flit_seq)) continue;
+      if (corrupt_rules[i].nak && !flit.flit_nak) continue;
+      if (corrupt_rules[i].eop_channel >= 0 && !flit.flit_eop[corrupt_rules[i].eop_channel]) continue;
+      if (corrupt_rules[i].pieces != 0 && corrupt_rules[i].pieces != flit.flit_pieces) continue;
+      if (corrupt_rules[i].originals && flit.flit_replay) continue;
+      if (corrupt_rules[i].skip > 0) begin
+        corrupt_rules[i].skip--;
+        return;
+      end
+      corrupt_rules[i].count--;
+      corrupt_pending[d].push_back(flit.flit_beat);
+      return;
+    end
+  endfunction
+
+  function automatic void clear_rules();
+    corrupt_rules.delete();
+  endfunction
+
+  function automatic bit seq_covered(logic [5:0] seq, logic [5:0] ack);
+    return 6'(ack - seq) < 6'd32;
+  endfunction
+
+  function automatic void flit_sent(int d);
+    if (monitor[d] == null || !monitor[d].flit_seen) return;
+    match_rules(d);
+    if (track_acks && d == track_from && monitor[d].flit_kind == 3'd1 && !monitor[d].flit_replay) begin
+      ack_wait_seq.push_back(monitor[d].flit_seq);
+      ack_wait_cycle.push_back(cycle);
+    end
+    if (track_acks && d != track_from) begin
+      while (ack_wait_seq.size() > 0 && seq_covered(ack_wait_seq[0], monitor[d].flit_ack)) begin
+        longint delay = cycle - ack_wait_cycle[0];
+        if (delay > ack_delay_max) ack_delay_max = delay;
+        void'(ack_wait_seq.pop_front());
+        void'(ack_wait_cycle.pop_front());
+      end
+    end
+  endfunction
+
+  // corrupt the chosen beats half a cycle after they entered the PHY line
+  always @(negedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      while (corrupt_pending[d].size() > 0) begin
+        if (u_phy.corrupt_beat(d, corrupt_pending[d].pop_front(), CRC_FLIP)) corrupted[d]++;
+      end
+      if (random_one_in[d] > 0 && tx_valid[d]) begin
+        if (error_rng.range(1, random_one_in[d]) == 1) begin
+          logic [255:0] mask;
+          mask = 256'(1) << error_rng.range(0, 255);
+          if (error_rng.chance(25)) mask |= 256'(1) << error_rng.range(0, 255);
+          u_phy.flip(d, 0, mask);
+          random_flips[d]++;
+        end
+      end
     end
   end
 
@@ -748,7 +865,7 @@ module tb_top #(
     drain(60000);
   endtask
 
-  task automatic test_reset_midtraffic(input int die);
+  task automatic test_reset_midtraffic(input int die, input bit hard = 1'b0);
     logic [N-1:0] all [2];
     longint stop;
     logic [31:0] value;
@@ -759,8 +876,24 @@ module tb_top #(
     fork
       keep_backlogged(cycle + 2000, all, 1, 300, KEEP_RANDOM_LAST, 24);
     join
-    reset_die(die, 40, 1'b1);
+    if (hard) begin
+      // the first INITs each way are lost and the first cycle out of reset carries an access
+      corrupt(DIE_A, 4, 2);
+      corrupt(DIE_B, 4, 2);
+      @(posedge clk);
+      model.reset_event();
+      $display("cycle %0d: die %s reset for 40 cycles", cycle, die_name(die));
+      rst_n[die] <= 1'b0;
+      repeat (40) @(posedge clk);
+      fork
+        release_reset(die);
+        axil_read_after_reset(die);
+      join
+    end else begin
+      reset_die(die, 40, 1'b1);
+    end
     wait_link(5000);
+    if (hard && corrupted[DIE_A] + corrupted[DIE_B] == 0) error("no INIT flit was corrupted");
     model.link_returned();
     $display("cycle %0d: link ACTIVE again", cycle);
     stop = cycle + 3000;
@@ -817,6 +950,9 @@ module tb_top #(
                                    12'hFFC};
 
     for (int die = 0; die < 2; die++) begin
+      build_value[8] = die == DIE_A ? TUNNEL_EN_A : TUNNEL_EN_B;
+      status_value[4] = die == DIE_A ? TUNNEL_EN_B : TUNNEL_EN_A;
+
       // reset values
       apb_check(die, REG_ID, ID_VALUE);
       apb_check(die, REG_BUILD, build_value);
@@ -904,6 +1040,632 @@ module tb_top #(
     drain(20000);
   endtask
 
+  // error recovery, tunnel and low power
+
+  task automatic expect_count(input int die, input logic [11:0] address, input string name, input int low,
+                              input int high);
+    logic [31:0] value;
+    apb_read(die, address, value);
+    $display("die %s %s = %0d", die_name(die), name, value);
+    if (value > 32'(high) || value < 32'(low)) begin
+      if (low == high) error($sformatf("die %s %s reads %0d, expected %0d", die_name(die), name, value, low));
+      else error($sformatf("die %s %s reads %0d, expected %0d to %0d", die_name(die), name, value, low, high));
+    end
+  endtask
+
+  task automatic wait_corrupted(input int direction, input int target, input int limit, input string what);
+    int waited = 0;
+    while (corrupted[direction] < target && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (corrupted[direction] < target)
+      error($sformatf("only %0d of %0d %s corrupted within %0d cycles", corrupted[direction], target, what, limit));
+  endtask
+
+  task automatic no_errors_counted();
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_REPLAY, "CNT_REPLAY", 0, 0);
+      expect_count(d, REG_CNT_RETRAIN, "CNT_RETRAIN", 0, 0);
+      expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+    end
+  endtask
+
+  task automatic test_bit_errors();
+    logic [N-1:0] all [2];
+    logic [31:0] value;
+    int one_in = 200;
+
+    void'($value$plusargs("error_rate=%d", one_in));
+    all[0] = '1;
+    all[1] = '1;
+    random_one_in[0] = one_in;
+    random_one_in[1] = one_in;
+    keep_backlogged(cycle + 12000, all, 1, 400, KEEP_RANDOM_LAST, 16);
+    random_one_in[0] = 0;
+    random_one_in[1] = 0;
+    drain(80000);
+
+    for (int d = 0; d < 2; d++) begin
+      $display("%s to %s: %0d beats flipped, %0d DATA flits replayed", die_name(d), die_name(1 - d),
+               random_flips[d], monitor[d].replayed_flits);
+      apb_read(1 - d, REG_CNT_CRC_ERROR, value);
+      result($sformatf("crc_errors_%s", die_name(1 - d)), real'(value), "flits");
+      if (value > 32'(random_flips[d]))
+        error($sformatf("die %s counted %0d CRC errors, only %0d beats were flipped", die_name(1 - d), value,
+                        random_flips[d]));
+      if (random_flips[d] >= 4 && value == 0)
+        error($sformatf("die %s counted no CRC error after %0d flipped beats", die_name(1 - d), random_flips[d]));
+      if (32'(err_count[1 - d]) != value)
+        error($sformatf("die %s o_err_count %0d, CNT_CRC_ERROR %0d", die_name(1 - d), err_count[1 - d], value));
+      apb_read(d, REG_CNT_REPLAY, value);
+      if (random_flips[d] >= 4 && value == 0)
+        error($sformatf("die %s counted no replay after %0d flipped beats toward its peer", die_name(d),
+                        random_flips[d]));
+    end
+  endtask
+
+  task automatic test_crc_eop_stalled();
+    int channel = 3;
+
+    sink_stall[DIE_B][channel] = 1'b1;
+    for (int c = 0; c < N; c++)
+      for (int d = 0; d < 2; d++)
+        repeat (c == channel && d == DIE_A ? 6 : 3) add_packet(d, c, 40, 150, KEEP_RANDOM_LAST);
+    corrupt(DIE_A, 1, 2, 0, -1, 1'b0, channel);
+    wait_corrupted(DIE_A, 2, 6000, "DATA flits carrying an eop segment of the stalled channel");
+    repeat (2000) @(posedge clk);
+    if (model.received[DIE_A][channel] != 0)
+      error($sformatf("stalled channel %0d delivered %0d packets", channel, model.received[DIE_A][channel]));
+    sink_stall[DIE_B][channel] = 1'b0;
+    drain(40000);
+    for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+  endtask
+
+  task automatic test_crc_ack_flit();
+    // die B sends no stream data, so its flits are ACK flits
+    for (int i = 0; i < 3; i++) begin
+      for (int c = 0; c < N; c++) add_packet(DIE_A, c, 1, 200, KEEP_FULL);
+      corrupt(DIE_B, 2, 1, 2);
+      wait_corrupted(DIE_B, i + 1, 4000, "ACK flits");
+      drain(20000);
+    end
+
+    // an ACK refresh on an idle link
+    corrupt(DIE_B, 2, 1);
+    wait_corrupted(DIE_B, 4, 2000, "ACK flits");
+    repeat (1000) @(posedge clk);
+    for (int c = 0; c < N; c++) add_packet(DIE_A, c, 1, 200, KEEP_FULL);
+    drain(20000);
+    expect_count(DIE_A, REG_CNT_CRC_ERROR, "CNT_CRC_ERROR", 4, 4);
+    expect_count(DIE_A, REG_CNT_RETRAIN, "CNT_RETRAIN", 0, 0);
+  endtask
+
+  task automatic test_seq_wrap_replay();
+    logic [N-1:0] all [2];
+    int waited = 0;
+
+    all[0] = '1;
+    all[1] = '0;
+    fork
+      keep_backlogged(cycle + 6000, all, 16, 512, KEEP_FULL, 24);
+      begin
+        while (monitor[DIE_A].data_flits < 80 && waited < 4000) begin
+          @(posedge clk);
+          waited++;
+        end
+        corrupt(DIE_A, 1, 1, 0, 62);
+        wait_corrupted(DIE_A, 1, 2000, "DATA flits with seq 62");
+        // the replay from 62 crosses 63 and 0, which are corrupted as well
+        corrupt(DIE_A, 1, 1, 0, 63, 1'b0, -1, 0, 1'b0);
+        wait_corrupted(DIE_A, 2, 2000, "DATA flits with seq 63");
+        corrupt(DIE_A, 1, 1, 0, 0, 1'b0, -1, 0, 1'b0);
+        wait_corrupted(DIE_A, 3, 2000, "DATA flits with seq 0");
+      end
+    join
+    drain(40000);
+    if (monitor[DIE_A].replayed_flits == 0) error("no DATA flit was replayed");
+  endtask
+
+  task automatic test_crc_three_piece();
+    for (int d = 0; d < 2; d++) apb_write(d, REG_HOLD_CYCLES, 32'd6);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    set_ports(50, 80);
+    corrupt(DIE_A, 1, 3, 2, -1, 1'b0, -1, 3);
+    corrupt(DIE_B, 1, 3, 2, -1, 1'b0, -1, 3);
+
+    // bursts of short segments from every port, with idle time between them to pay off the piece debt
+    for (int i = 0; i < 16; i++) begin
+      for (int d = 0; d < 2; d++)
+        for (int c = 0; c < N; c++) add_packet(d, c, 8, 40, KEEP_FULL);
+      repeat (400) @(posedge clk);
+    end
+    if (corrupted[DIE_A] + corrupted[DIE_B] < 4)
+      error($sformatf("only %0d three-piece DATA flits corrupted", corrupted[DIE_A] + corrupted[DIE_B]));
+    drain(40000);
+  endtask
+
+  task automatic test_lost_nak();
+    for (int c = 0; c < 4; c++)
+      for (int d = 0; d < 2; d++)
+        repeat (8) add_packet(d, c, 1, 400, KEEP_FULL);
+    corrupt(DIE_A, 1, 1, 20);
+    corrupt(DIE_B, 0, 1, 0, -1, 1'b1);
+    wait_corrupted(DIE_A, 1, 4000, "DATA flits");
+    wait_corrupted(DIE_B, 1, 2000, "flits carrying the NAK");
+    drain(40000);
+    expect_count(DIE_A, REG_CNT_REPLAY, "CNT_REPLAY", 1, 8);
+    expect_count(DIE_A, REG_CNT_RETRAIN, "CNT_RETRAIN", 0, 0);
+  endtask
+
+  task automatic test_retrain(input bit during_replay);
+    logic [N-1:0] all [2];
+
+    all[0] = '1;
+    all[1] = '1;
+    fork
+      keep_backlogged(cycle + 9000, all, 1, 400, KEEP_RANDOM_LAST, 16);
+      begin
+        repeat (2000) @(posedge clk);
+        if (during_replay) begin
+          corrupt(DIE_A, 1, 1);
+          wait_corrupted(DIE_A, 1, 1000, "DATA flits");
+          // the NAK reaches A after two line delays and a flit, so the replay is under way here
+          repeat (2 * phy_latency[0] + 12) @(posedge clk);
+        end
+        $display("cycle %0d: forced retrain", cycle);
+        u_phy.force_retrain(40);
+        repeat (3000) @(posedge clk);
+        if (during_replay) begin
+          corrupt(DIE_B, 1, 1);
+          wait_corrupted(DIE_B, 1, 1000, "DATA flits");
+          repeat (2 * phy_latency[1] + 12) @(posedge clk);
+        end
+        $display("cycle %0d: forced retrain", cycle);
+        u_phy.force_retrain(300);
+      end
+    join
+    drain(40000);
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_RETRAIN, "CNT_RETRAIN", 2, 2);
+      expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+    end
+  endtask
+
+  task automatic test_replay_limit();
+    logic [N-1:0] all [2];
+    int waited = 0;
+
+    apb_write(DIE_A, REG_REPLAY_TIMEOUT, 32'd300);
+    apb_wait(DIE_A);
+    all[0] = 16'h00FF;
+    all[1] = 16'h00FF;
+    fork
+      keep_backlogged(cycle + 8000, all, 1, 400, KEEP_FULL, 16);
+      begin
+        repeat (1000) @(posedge clk);
+        $display("cycle %0d: corrupting every DATA flit from A", cycle);
+        corrupt(DIE_A, 1, 1000000, 0, -1, 1'b0, -1, 0, 1'b0);
+        while (link_state[DIE_A] == STATE_ACTIVE && waited < 6000) begin
+          @(posedge clk);
+          waited++;
+        end
+        clear_rules();
+        $display("cycle %0d: die A link state %0d, %0d flits corrupted", cycle, link_state[DIE_A],
+                 corrupted[DIE_A]);
+        if (waited >= 6000) error("die A did not leave ACTIVE while every DATA flit it sent was corrupted");
+      end
+    join
+    drain(40000);
+    expect_count(DIE_A, REG_CNT_RETRAIN, "CNT_RETRAIN", 1, 1);
+    expect_count(DIE_A, REG_CNT_REPLAY, "CNT_REPLAY", 4, 1000);
+    for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+  endtask
+
+  task automatic test_reserve_retrain();
+    logic [N-1:0] all [2];
+
+    // 8 slots for channels 0 to 7 and 2 for the rest leave a pool of 48 instead of 64
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < N; c++) apb_write(d, REG_RESERVE + 12'(4 * c), c < 8 ? 32'd8 : 32'd2);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(10, 80);
+    for (int c = 0; c < 4; c++) begin
+      sink_stall[DIE_A][c] = 1'b1;
+      sink_stall[DIE_B][c + 8] = 1'b1;
+    end
+    fork
+      keep_backlogged(cycle + 8000, all, 16, 400, KEEP_FULL, 16);
+      begin
+        repeat (3000) @(posedge clk);
+        $display("cycle %0d: forced retrain", cycle);
+        u_phy.force_retrain(60);
+        repeat (2000) @(posedge clk);
+        for (int c = 0; c < 4; c++) begin
+          sink_stall[DIE_A][c] = 1'b0;
+          sink_stall[DIE_B][c + 8] = 1'b0;
+        end
+      end
+    join
+    drain(60000);
+    for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+  endtask
+
+  task automatic test_error_counters();
+    logic [31:0] value;
+
+    for (int d = 0; d < 2; d++) apb_write(d, REG_IRQ_ENABLE, 32'h011);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    for (int i = 0; i < 3; i++) begin
+      repeat (4) add_packet(DIE_A, i, 100, 300, KEEP_FULL);
+      corrupt(DIE_A, 1, 1, 1);
+      wait_corrupted(DIE_A, i + 1, 3000, "DATA flits");
+      drain(20000);
+    end
+
+    expect_count(DIE_B, REG_CNT_CRC_ERROR, "CNT_CRC_ERROR", 3, 3);
+    expect_count(DIE_A, REG_CNT_CRC_ERROR, "CNT_CRC_ERROR", 0, 0);
+    expect_count(DIE_A, REG_CNT_REPLAY, "CNT_REPLAY", 3, 3);
+    expect_count(DIE_B, REG_CNT_REPLAY, "CNT_REPLAY", 0, 0);
+    if (err_count[DIE_B] != 16'd3) error($sformatf("die B o_err_count %0d, expected 3", err_count[DIE_B]));
+    if (replay_count[DIE_A] != 16'd3) error($sformatf("die A o_replay_count %0d, expected 3", replay_count[DIE_A]));
+
+    apb_read(DIE_B, REG_IRQ_STATUS, value);
+    if (!value[0]) error($sformatf("die B IRQ_STATUS 0x%03h lacks the CRC error bit", value));
+    apb_read(DIE_A, REG_IRQ_STATUS, value);
+    if (!value[4]) error($sformatf("die A IRQ_STATUS 0x%03h lacks the replay bit", value));
+    for (int d = 0; d < 2; d++) if (irq[d] !== 1'b1) error($sformatf("die %s o_irq low with a cause enabled", die_name(d)));
+
+    // clear status and counters
+    for (int d = 0; d < 2; d++) begin
+      apb_write(d, REG_IRQ_STATUS, 32'h1FF);
+      apb_write(d, REG_CNT_CRC_ERROR, 32'h0);
+      apb_write(d, REG_CNT_REPLAY, 32'h0);
+      apb_wait(d);
+    end
+    repeat (2) @(posedge clk);
+    for (int d = 0; d < 2; d++) begin
+      if (irq[d] !== 1'b0) error($sformatf("die %s o_irq high after IRQ_STATUS was cleared", die_name(d)));
+      if (err_count[d] != 0 || replay_count[d] != 0)
+        error($sformatf("die %s o_err_count %0d o_replay_count %0d after the counters were cleared", die_name(d),
+                        err_count[d], replay_count[d]));
+    end
+
+    // causes disabled
+    for (int d = 0; d < 2; d++) apb_write(d, REG_IRQ_ENABLE, 32'h0);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    add_packet(DIE_A, 0, 100, 300, KEEP_FULL);
+    corrupt(DIE_A, 1, 1);
+    wait_corrupted(DIE_A, 4, 3000, "DATA flits");
+    drain(20000);
+    for (int d = 0; d < 2; d++) if (irq[d] !== 1'b0) error($sformatf("die %s o_irq high with every cause disabled", die_name(d)));
+    expect_count(DIE_B, REG_CNT_CRC_ERROR, "CNT_CRC_ERROR", 1, 1);
+  endtask
+
+  function automatic void axil_queue(int die, bit write, logic [31:0] address, logic [31:0] data);
+    axil_access_t access;
+    access.write = write;
+    access.address = address;
+    access.data = data;
+    access.response = 2'b11;
+    axil_requests[die].push_back(access);
+  endfunction
+
+  task automatic axil_wait(input int die, input int count, input int limit);
+    int waited = 0;
+    while (axil_results[die].size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (axil_results[die].size() < count)
+      error($sformatf("die %s: %0d of %0d AXI4-Lite accesses completed within %0d cycles", die_name(die),
+                      axil_results[die].size(), count, limit));
+  endtask
+
+  function automatic string access_name(int die, axil_access_t access);
+    return $sformatf("die %s AXI4-Lite %s 0x%08h", die_name(die), access.write ? "write to" : "read of",
+                     access.address);
+  endfunction
+
+  function automatic void expect_okay(int die, axil_access_t access);
+    if (access.response != 2'b00)
+      error($sformatf("%s: response %b, expected OKAY", access_name(die, access), access.response));
+    else if (!access.write && access.data !== axil_read_value(access.address))
+      error($sformatf("%s: data 0x%08h, expected 0x%08h", access_name(die, access), access.data,
+                      axil_read_value(access.address)));
+  endfunction
+
+  function automatic void expect_slverr(int die, axil_access_t access, int limit);
+    longint taken = access.done_cycle - access.queued_cycle;
+    if (access.response != 2'b10)
+      error($sformatf("%s: response %b, expected SLVERR", access_name(die, access), access.response));
+    else if (!access.write && access.data !== 32'h0)
+      error($sformatf("%s: SLVERR with data 0x%08h, expected zero", access_name(die, access), access.data));
+    if (taken > limit)
+      error($sformatf("%s: completed %0d cycles after its request, expected within %0d", access_name(die, access),
+                      taken, limit));
+  endfunction
+
+  // a read taken after a write address, or in the same cycle, is queued behind that write
+  function automatic bit queued_before(axil_access_t x, axil_access_t y);
+    return x.address_cycle < y.address_cycle || (x.address_cycle == y.address_cycle && x.write && !y.write);
+  endfunction
+
+  // the far manager port must issue exactly the accesses that completed OKAY here, in arrival order
+  function automatic void check_far_order(int die);
+    axil_access_t near [$];
+    axil_access_t far [$];
+    foreach (axil_results[die][i]) if (axil_results[die][i].response == 2'b00) near.push_back(axil_results[die][i]);
+    far = axil_served[1 - die];
+    if (far.size() != near.size())
+      error($sformatf("die %s issued %0d tunnelled accesses, die %s completed %0d with OKAY", die_name(1 - die),
+                      far.size(), die_name(die), near.size()));
+    for (int i = 0; i < far.size(); i++) begin
+      int found = -1;
+      foreach (near[k]) if (near[k].address == far[i].address && near[k].write == far[i].write) found = k;
+      if (found < 0) begin
+        error($sformatf("die %s issued a %s of 0x%08h that die %s never completed", die_name(1 - die),
+                        far[i].write ? "write" : "read", far[i].address, die_name(die)));
+        continue;
+      end
+      if (far[i].write && far[i].data !== near[found].data)
+        error($sformatf("%s arrived with data 0x%08h, sent 0x%08h", access_name(die, near[found]), far[i].data,
+                        near[found].data));
+      far[i].address_cycle = near[found].address_cycle;
+      far[i].queued_cycle = near[found].queued_cycle;
+    end
+    for (int i = 0; i < far.size(); i++)
+      for (int j = i + 1; j < far.size(); j++)
+        if (queued_before(far[j], far[i]))
+          error($sformatf("die %s issued 0x%08h before 0x%08h, arrival order was the reverse", die_name(1 - die),
+                          far[i].address, far[j].address));
+  endfunction
+
+  task automatic test_tunnel_traffic();
+    logic [N-1:0] all [2];
+    int count = 48;
+
+    all[0] = 16'hF0F0;
+    all[1] = 16'h0F0F;
+    for (int d = 0; d < 2; d++) begin
+      axil_queued[d] = 1'b1;
+      axil_ready_percent[d] = 60;
+      axil_delay_max[d] = 24;
+      for (int i = 0; i < count; i++)
+        axil_queue(d, stimulus.chance(50), {4'(d + 1), 16'(i), 12'(stimulus.range(0, 1023) * 4)},
+                   32'(stimulus.next()));
+    end
+    fork
+      keep_backlogged(cycle + 3000, all, 1, 300, KEEP_FULL, 16);
+      axil_wait(DIE_A, count, 20000);
+      axil_wait(DIE_B, count, 20000);
+    join
+    for (int d = 0; d < 2; d++) begin
+      foreach (axil_results[d][i]) expect_okay(d, axil_results[d][i]);
+      check_far_order(d);
+    end
+    drain(40000);
+  endtask
+
+  task automatic test_tunnel_retrain();
+    int waited = 0;
+
+    axil_queued[DIE_A] = 1'b1;
+    axil_hold_next_read[DIE_B] = 300;
+    axil_queue(DIE_A, 1'b0, 32'h0001_0100, 32'h0);
+    while (axil_served[DIE_B].size() == 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    $display("cycle %0d: forced retrain with a read held at die B", cycle);
+    u_phy.force_retrain(100);
+    axil_wait(DIE_A, 1, 4096);
+    if (axil_results[DIE_A].size() == 1) expect_okay(DIE_A, axil_results[DIE_A][0]);
+
+    // a retrain longer than the timeout
+    apb_write(DIE_A, REG_TUNNEL_TIMEOUT, 32'd600);
+    apb_write(DIE_A, REG_IRQ_ENABLE, 32'h080);
+    apb_wait(DIE_A);
+    axil_queue(DIE_A, 1'b1, 32'h0001_0200, 32'hCAFE_0001);
+    u_phy.force_retrain(1500);
+    axil_wait(DIE_A, 2, 2000);
+    if (axil_results[DIE_A].size() == 2) expect_slverr(DIE_A, axil_results[DIE_A][1], 600 + 64);
+    if (axil_results[DIE_A].size() == 2 && axil_results[DIE_A][1].done_cycle - axil_results[DIE_A][1].queued_cycle < 600)
+      error($sformatf("write ended %0d cycles after it was queued, before the timeout of 600",
+                      axil_results[DIE_A][1].done_cycle - axil_results[DIE_A][1].queued_cycle));
+    wait_link(5000);
+    if (irq[DIE_A] !== 1'b1) error("die A o_irq low after a tunnel timeout with the cause enabled");
+    expect_count(DIE_A, REG_CNT_TUNNEL_TIMEOUT, "CNT_TUNNEL_TIMEOUT", 1, 1);
+
+    // accesses after the retrain
+    axil_queue(DIE_A, 1'b0, 32'h0001_0300, 32'h0);
+    axil_queue(DIE_A, 1'b1, 32'h0001_0304, 32'hCAFE_0002);
+    axil_wait(DIE_A, 4, 3000);
+    for (int i = 2; i < axil_results[DIE_A].size(); i++) expect_okay(DIE_A, axil_results[DIE_A][i]);
+    drain(1000);
+  endtask
+
+  task automatic test_tunnel_far_reset();
+    int waited = 0;
+
+    axil_queued[DIE_A] = 1'b1;
+    axil_hold_next_read[DIE_B] = 3000;
+    axil_queue(DIE_A, 1'b0, 32'h0002_0100, 32'h0);
+    while (axil_served[DIE_B].size() == 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    reset_die(DIE_B, 40, 1'b0);
+    axil_wait(DIE_A, 1, 2500);
+    if (axil_results[DIE_A].size() == 1) expect_slverr(DIE_A, axil_results[DIE_A][0], 4096);
+    wait_link(5000);
+    expect_count(DIE_A, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 1, 1);
+
+    // accesses after the reset
+    axil_served[DIE_B].delete();
+    axil_queue(DIE_A, 1'b0, 32'h0002_0200, 32'h0);
+    axil_queue(DIE_A, 1'b1, 32'h0002_0204, 32'hCAFE_0003);
+    axil_queue(DIE_A, 1'b0, 32'h0002_0208, 32'h0);
+    axil_wait(DIE_A, 4, 4000);
+    for (int i = 1; i < axil_results[DIE_A].size(); i++) expect_okay(DIE_A, axil_results[DIE_A][i]);
+    for (int c = 0; c < N; c++) add_packet(DIE_A, c, 1, 100, KEEP_FULL);
+    drain(20000);
+  endtask
+
+  task automatic test_tunnel_stale();
+    axil_queued[DIE_A] = 1'b1;
+    apb_write(DIE_A, REG_TUNNEL_TIMEOUT, 32'd800);
+    apb_wait(DIE_A);
+    axil_hold_next_read[DIE_B] = 1200;
+    axil_queue(DIE_A, 1'b0, 32'h0003_0100, 32'h0);
+    axil_wait(DIE_A, 1, 1200);
+    if (axil_results[DIE_A].size() == 1) begin
+      expect_slverr(DIE_A, axil_results[DIE_A][0], 800 + 64);
+      if (axil_results[DIE_A][0].done_cycle - axil_results[DIE_A][0].queued_cycle < 800)
+        error("read ended with SLVERR before its timeout");
+    end
+
+    // newer accesses behind the held read
+    axil_queue(DIE_A, 1'b0, 32'h0003_0200, 32'h0);
+    axil_queue(DIE_A, 1'b1, 32'h0003_0204, 32'hCAFE_0004);
+    axil_queue(DIE_A, 1'b0, 32'h0003_0208, 32'h0);
+    axil_wait(DIE_A, 4, 3000);
+    for (int i = 1; i < axil_results[DIE_A].size(); i++) expect_okay(DIE_A, axil_results[DIE_A][i]);
+    expect_count(DIE_A, REG_CNT_TUNNEL_TIMEOUT, "CNT_TUNNEL_TIMEOUT", 1, 1);
+    expect_count(DIE_A, REG_CNT_TUNNEL_STALE, "CNT_TUNNEL_STALE", 1, 1);
+    drain(1000);
+  endtask
+
+  task automatic test_tunnel_one_sided();
+    logic [31:0] value;
+    int count = 8;
+
+    apb_read(DIE_A, REG_LINK_STATUS, value);
+    if (value[4]) error($sformatf("die A LINK_STATUS 0x%02h shows a peer tunnel", value));
+    for (int d = 0; d < 2; d++) begin
+      axil_queued[d] = 1'b1;
+      for (int i = 0; i < count; i++) axil_queue(d, i % 3 == 1, 32'h0004_0000 + 32'(4 * i), 32'(i));
+    end
+    axil_wait(DIE_A, count, 2000);
+    foreach (axil_results[DIE_A][i]) expect_slverr(DIE_A, axil_results[DIE_A][i], 16);
+    if (!TUNNEL_EN_B) begin
+      axil_wait(DIE_B, count, 2000);
+      foreach (axil_results[DIE_B][i]) expect_slverr(DIE_B, axil_results[DIE_B][i], 16);
+    end else begin
+      // die B is built with the tunnel and sees one at A, so its accesses may go either way
+      axil_wait(DIE_B, count, 6000);
+    end
+    if (axil_served[DIE_B].size() != 0)
+      error($sformatf("die B issued %0d accesses for a die that has no tunnel", axil_served[DIE_B].size()));
+    for (int c = 0; c < N; c++)
+      for (int d = 0; d < 2; d++) add_packet(d, c, 1, 200, KEEP_FULL);
+    drain(20000);
+  endtask
+
+  task automatic wait_low_power(input int limit);
+    int waited = 0;
+    while (!(link_state[DIE_A] == STATE_LP && link_state[DIE_B] == STATE_LP && lp_ack == 2'b11) &&
+           waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit)
+      error($sformatf("low power not entered within %0d cycles (states %0d and %0d, lp_req %b, lp_ack %b)", limit,
+                      link_state[DIE_A], link_state[DIE_B], lp_req, lp_ack));
+    else $display("cycle %0d: both dies in low power", cycle);
+  endtask
+
+  task automatic test_lp_idle();
+    longint quiet_start;
+
+    for (int d = 0; d < 2; d++) apb_write(d, REG_LP_CTRL, (32'd100 << 16) | 32'd1);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    for (int c = 0; c < N; c++)
+      for (int d = 0; d < 2; d++) repeat (2) add_packet(d, c, 1, 300, KEEP_FULL);
+    drain(20000);
+    wait_low_power(3000);
+
+    // idle link stays in LP
+    quiet_start = monitor[DIE_A].flits + monitor[DIE_B].flits;
+    repeat (600) @(posedge clk);
+    if (link_state[DIE_A] != STATE_LP || link_state[DIE_B] != STATE_LP)
+      error("low power left with nothing to do");
+    if (monitor[DIE_A].flits + monitor[DIE_B].flits != quiet_start) error("flits sent in low power");
+
+    // wake by ingress
+    for (int d = 0; d < 2; d++) begin
+      $display("cycle %0d: packet offered at die %s", cycle, die_name(d));
+      add_packet(d, 5 + d, 100, 400, KEEP_FULL);
+      drain(5000);
+      wait_low_power(3000);
+    end
+
+    // wake by a tunnel access
+    axil_queued[DIE_B] = 1'b1;
+    axil_queue(DIE_B, 1'b0, 32'h0005_0000, 32'h0);
+    axil_wait(DIE_B, 1, 3000);
+    if (axil_results[DIE_B].size() == 1) expect_okay(DIE_B, axil_results[DIE_B][0]);
+    wait_low_power(3000);
+    no_errors_counted();
+  endtask
+
+  task automatic test_lp_outstanding();
+    int waited = 0;
+    int requested = 0;
+
+    for (int d = 0; d < 2; d++) apb_write(d, REG_LP_CTRL, (32'd50 << 16) | 32'd1);
+    apb_write(DIE_A, REG_REPLAY_LIMIT, 32'd15);
+    apb_write(DIE_A, REG_REPLAY_TIMEOUT, 32'd4000);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    wait_low_power(3000);
+
+    // every flit from B is lost, so the DATA flit from A stays unacknowledged
+    corrupt(DIE_B, 0, 1000000, 0, -1, 1'b0, -1, 0, 1'b0);
+    add_packet(DIE_A, 2, 20, 40, KEEP_FULL);
+    while (monitor[DIE_A].data_flits == 0 && waited < 1000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (2500) begin
+      @(posedge clk);
+      if (lp_req[DIE_A]) requested++;
+    end
+    if (requested > 0)
+      error($sformatf("die A requested low power for %0d cycles with a DATA flit unacknowledged", requested));
+    if (link_state[DIE_A] == STATE_LP) error("die A in low power with a DATA flit unacknowledged");
+    clear_rules();
+    drain(10000);
+    wait_low_power(8000);
+  endtask
+
+  task automatic test_lp_one_sided();
+    apb_write(DIE_A, REG_LP_CTRL, (32'd50 << 16) | 32'd1);
+    apb_wait(DIE_A);
+    track_acks = 1'b1;
+    track_from = DIE_B;
+    repeat (400) @(posedge clk);
+    for (int i = 0; i < 10; i++) begin
+      add_packet(DIE_B, stimulus.range(0, N - 1), 1, 300, KEEP_FULL);
+      if (i % 3 == 2) add_packet(DIE_A, stimulus.range(0, N - 1), 1, 300, KEEP_FULL);
+      repeat (stimulus.range(300, 700)) @(posedge clk);
+    end
+    drain(20000);
+    result("ack_delay_max", real'(ack_delay_max), "cycles");
+    if (ack_delay_max > 128)
+      error($sformatf("die A took %0d cycles to acknowledge a DATA flit from B, expected at most 128", ack_delay_max));
+    if (ack_wait_seq.size() != 0) error($sformatf("%0d DATA flits from B never acknowledged", ack_wait_seq.size()));
+    if (lp_ack != 2'b00) error("lp_ack high with low power disabled on die B");
+    no_errors_counted();
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -913,6 +1675,7 @@ module tb_top #(
     if (!$value$plusargs("max_cycles=%d", max_cycles)) max_cycles = 200000;
     seed_base = seed;
     stimulus = new(mix_seed(seed, 7));
+    error_rng = new(mix_seed(seed, 11));
     model = new();
     monitor[DIE_A] = new("die A tx");
     monitor[DIE_B] = new("die B tx");
@@ -930,6 +1693,10 @@ module tb_top #(
         finish_test();
       end
     join_none
+
+    // a die without a tunnel is imitated by hiding the tunnel bit of B's INIT flits from A. The
+    // rewrite changes beat 0 while beat 1 enters the line, so it needs a line delay of two or more.
+    if (test_name == "tunnel_one_sided" && TUNNEL_EN_B) u_phy.init_clear[DIE_B] = 8'h04;
 
     power_on();
     wait_link(5000);
@@ -954,6 +1721,30 @@ module tb_top #(
       "reset_b": test_reset_midtraffic(DIE_B);
       "reset_first_cycle": test_reset_first_cycle();
       "apb_registers": test_apb_registers();
+      "bit_errors": test_bit_errors();
+      "crc_eop_stalled": test_crc_eop_stalled();
+      "crc_ack_flit": test_crc_ack_flit();
+      "seq_wrap_replay": test_seq_wrap_replay();
+      "crc_three_piece": test_crc_three_piece();
+      "lost_nak": test_lost_nak();
+      "retrain": test_retrain(1'b0);
+      "retrain_replay": test_retrain(1'b1);
+      "replay_limit": test_replay_limit();
+      "reset_a_init": test_reset_midtraffic(DIE_A, 1'b1);
+      "reset_b_init": test_reset_midtraffic(DIE_B, 1'b1);
+      "reserve_retrain": test_reserve_retrain();
+      "error_counters": test_error_counters();
+      "tunnel_traffic": test_tunnel_traffic();
+      "tunnel_retrain": test_tunnel_retrain();
+      "tunnel_far_reset": test_tunnel_far_reset();
+      "tunnel_stale": test_tunnel_stale();
+      "tunnel_one_sided": begin
+        if (TUNNEL_EN_B && phy_latency[DIE_B] < 2) error("tunnel_one_sided needs +phy_latency_ba= of at least 2");
+        test_tunnel_one_sided();
+      end
+      "lp_idle": test_lp_idle();
+      "lp_outstanding": test_lp_outstanding();
+      "lp_one_sided": test_lp_one_sided();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
