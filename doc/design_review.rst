@@ -26,9 +26,10 @@ First review
      - The replay buffer keeps each flit's piece count, replays count towards
        the piece debt and wait for an empty slot.
      - ``make model`` (transmit pipeline model: piece queue bound of four,
-       replay with the debt rule). The receiver asserts that its flit queue
-       never overflows in every top-level test. Open: the top-level
-       CRC-error-in-a-burst test needs the replay logic.
+       replay with the debt rule); ``make unit-gbn`` (CRC errors inside
+       three-piece bursts); ``make top`` test ``crc_three_piece``. The
+       receiver asserts in every simulation that its flit queue never
+       overflows.
    * - 2
      - After a one-sided reset, an ACTIVE side takes every later fresh INIT
        as a new peer reset and flushes again.
@@ -36,15 +37,17 @@ First review
      - Three-step INIT handshake with a seen flag. Only a fresh INIT without
        seen means a peer reset.
      - ``make model`` (link model, safety and liveness); ``make top`` tests
-       ``reset_a`` and ``reset_b``. Open: corrupted INITs and skewed training
-       exits at the top level.
+       ``reset_a``, ``reset_b``, and ``reset_a_init`` and ``reset_b_init``
+       (first INITs corrupted, the two sides leaving training at different
+       times).
    * - 3
      - Tunnel tags alias after timeouts, so a late response completes a newer
        access with wrong data.
      - high
      - 8-bit tags matched only against the oldest access, unsent requests
        withdrawn, responses of a lost peer discarded.
-     - Open: the register tunnel is not built yet.
+     - ``make top`` tests ``tunnel_stale`` (a response delayed past the
+       timeout while new accesses are issued) and ``tunnel_far_reset``.
    * - 4
      - After a peer-reset flush the transmit stream restarts inside a
        segment, and the receiver parses data as a header.
@@ -147,16 +150,18 @@ Second review
      - high
      - Reservations, pool and caps are latched only at a fresh start and
        advertised unchanged in every resuming INIT.
-     - ``bl_link`` latches the limits only on a fresh handshake. Open: the
-       top-level test that changes ``RESERVE`` and forces a retrain.
+     - ``make top`` test ``reserve_retrain`` (``RESERVE`` raised on both
+       dies, then a forced retrain mid-traffic: no loss, no dropped
+       segment).
    * - 4
      - A tunnel response queued before a peer reset answers the first read
        after it, because the tag counter restarted.
      - high
      - Every response queued or being assembled is discarded when the peer
        is lost.
-     - Open: the register tunnel is not built yet. The rule is in the
-       specification.
+     - ``bl_tunnel`` discards every queued response on a flush, checked by
+       a scratch testbench only. Open: a top-level test of this exact order
+       (far response queued, then the near die reset, then a new read).
    * - 5
      - With every tail at byte 4, two-beat operations of 4-byte samples keep
        straddling two words and need 4.9 bank writes per cycle.
@@ -171,5 +176,5 @@ Second review
      - high
      - Low power is left whenever an entry condition stops holding,
        including received DATA and unsent ack or credit news.
-     - Open: low-power idle is not built yet. The rule is in the
-       specification.
+     - ``make top`` test ``lp_one_sided`` (one die with low power enabled,
+       the other without: acks within 13 cycles, no replay or retrain).

@@ -134,12 +134,10 @@ first fresh handshake completes.
 Tunnel and time transfer
 ------------------------
 
-The AXI4-Lite tunnel and time transfer are not built yet. Every access on the
-subordinate port completes with SLVERR. AW and W are accepted in either
-order, one write and one read are outstanding at most, the response is raised
-in the cycle after the last of its address and data arrived and held until it
-is taken, and reads return zero. The readies are low in reset and while a
-response waits. The manager port, the tunnel segment outputs and the tunnel
-credits stay zero, ``o_busy`` is low, and no TIME flit is requested.
-``o_remote_frame_pulse``, ``o_time_offset``, ``TIME_OFFSET_LO``,
-``TIME_OFFSET_HI``, ``LINK_DELAY`` and the tunnel and time counters read zero.
+The register tunnel is described in ``doc/tunnel.rst``. Its timeout and stale
+counts feed ``CNT_TUNNEL_TIMEOUT`` and ``CNT_TUNNEL_STALE``. With
+``TUNNEL_EN`` at zero, every access on the subordinate port completes with
+SLVERR and reads return zero. Time transfer is not built yet, so no TIME flit
+is requested, and ``o_remote_frame_pulse``, ``o_time_offset``,
+``TIME_OFFSET_LO``, ``TIME_OFFSET_HI``, ``LINK_DELAY`` and
+``CNT_TIME_DROPPED`` read zero.

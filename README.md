@@ -2,20 +2,21 @@
 
 Blansko-D2D is a die-to-die adapter in SystemVerilog. It carries 16
 AXI-Stream channels in each direction, packed into 64-byte flits over a
-256-bit PHY at 400 MHz, with sequence numbers and cumulative acks, credit flow
-control over a shared receive buffer and an APB4 register file. One instance,
+256-bit PHY at 400 MHz, with go-back-N flit replay, credit flow control over
+a shared receive buffer, an AXI4-Lite register tunnel, low-power idle and an
+APB4 register file. One instance,
 `bl_d2d`, sits on each die between the AXI-Stream fabric and the PHY.
 
 ```
  16 x AXI-S in --> bl_ingress --> bl_segbuf --> bl_flit_tx --> PHY tx (256 b)
                                     ^   ^          ^   ^
                        bl_sched ----+   |          |   +-- acks, NAK, credits
-                       (grants)         |          +------ INIT (bl_link)
- APB4 ---------> bl_tunnel (registers)  |
+                       (grants)         |          +------ INIT, tunnel, TIME
+ APB4, AXI4-Lite -> bl_tunnel           |
                                         +--- bl_flit_rx <-- PHY rx (256 b)
                                                  |
  16 x AXI-S out <------------- bl_rxbuf <--------+
-                  bl_link: training, INIT handshake, retrain, peer reset
+                  bl_link: training, INIT handshake, retrain, peer reset, low power
 ```
 
 ## Features that run today
@@ -28,14 +29,19 @@ control over a shared receive buffer and an APB4 register file. One instance,
 - Deficit round-robin by programmed rate, reserved and shared-pool credits
   with a per-channel cap, and the 80% admission check.
 - Flit assembly with the piece rule, fresh ack and credit fields, a pipelined
-  CRC-32, sequence numbers, replay-buffer writes and ACK flits with the full
-  credit vector.
-- CRC and sequence checks, NAK requests, credit extraction and segment
-  unpacking at one piece per cycle.
+  CRC-32, sequence numbers and ACK flits with the full credit vector.
+- Go-back-N replay from the replay buffer on a NAK or the replay timer, with
+  the piece debt applied to replays, the replay limit and resume after a
+  retrain.
+- CRC and sequence checks, one NAK per error event, duplicate discard, credit
+  extraction and segment unpacking at one piece per cycle.
 - A shared 128-slot receive buffer with linked lists, four egress lanes and
   cumulative credit counters.
 - Link bring-up through the PHY training handshake, the three-step INIT
-  handshake with fresh, seen and active flags, retrain and peer-reset flush.
+  handshake with fresh, seen and active flags, retrain, peer-reset flush and
+  low-power idle through the PHY handshake.
+- The AXI4-Lite register tunnel: up to four ordered accesses with 8-bit tags,
+  timeouts, stale-response discard and a pipelined manager on the far die.
 - The APB4 register file with counters, status, admission refusal and the
   interrupt, and a C register header in `sw/bl_d2d_regs.h`.
 
@@ -67,21 +73,24 @@ with the ASAP7 platform.
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure | passes | `make top` (test `sparse_samples`) |
 | read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
 | link message model and transmit pipeline model | no error | no error | `make model` |
-| standard cells, SRAM macros excluded, every feature built | below 40,000 | 126,807 (earlier revision, see below) | `make synth` |
-| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | -2,529 ps (earlier revision, see below) | `make synth` |
+| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 196 and 200 per direction, no loss | `make top` (test `bit_errors`) |
+| ack delay of a die with low power enabled towards a peer without it | at once, no replay | 13 cycles | `make top` (test `lp_one_sided`) |
+| standard cells, SRAM macros excluded, every feature built | below 40,000 | 123,811 (previous revision, see below) | `make synth` |
+| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | -1,235 ps (previous revision, see below) | `make synth` |
 
-The synthesis figures come from a `make synth` run on an earlier revision of
-the RTL, before the CRC was rewritten as balanced parity trees and the
-segment-buffer read allocator was widened. They have not been measured on this
-revision yet. The worst paths were the receive CRC, the transmit CRC and the
-ingress write-allocation loop (see `doc/synthesis.rst`).
+The synthesis figures come from a `make synth` run on the RTL of the previous
+landing, before the write allocator was reworked and before replay, the
+tunnel and low-power idle were added. Every failing path then was the ingress
+write-allocation loop (request registers through the allocator into the next
+request). The receive and transmit CRC paths had +933 ps and +750 ps of slack.
+The figures have not been measured on this revision yet (see
+`doc/synthesis.rst`).
 
 ## Known issues
 
-- Not built yet: go-back-N replay on NAK and timer, the replay limit,
-  resume from the peer's sequence number after a retrain, TIME flits, the
-  AXI4-Lite register tunnel (every access completes with SLVERR) and
-  low-power idle (`o_phy_lp_req` stays low).
+- Not built yet: time transfer (TIME flits are sent by the transmitter when
+  asked, but nothing asks, and `o_remote_frame_pulse` and `o_time_offset`
+  stay zero).
 - Test `latency` fails its check that no paced source ever sees TREADY low.
   When all 16 paced sources present in the same cycle, every port asks for its
   two-beat write at once and half of them wait one or two cycles. The worst
@@ -89,11 +98,13 @@ ingress write-allocation loop (see `doc/synthesis.rst`).
 - The design is about three times the target of below 40,000 standard
   cells. The largest units are `bl_ingress`, `bl_flit_tx`, `bl_rxbuf` and
   `bl_flit_rx`.
-- Setup timing at 400 MHz fails before placement (worst -2,529 ps on the
-  earlier revision).
+- Setup timing at 400 MHz failed before placement on the previous revision
+  (worst -1,235 ps in the ingress write-allocation loop).
 - Only the planted faults of `bl_segbuf` and `bl_rxbuf` (5 of 30) run in CI.
   The other 25 need a top-level build each and run with `make mutants-all`;
-  a partial run found row 4 (a tunnel path of `bl_sched`) surviving, because
-  no test carries tunnel traffic yet.
+  a partial run on an earlier revision found row 4 (a tunnel path of
+  `bl_sched`) surviving with its listed test, which carries no tunnel traffic.
+- No formal proofs of go-back-N delivery or credit conservation yet; the
+  Murphi models cover both protocols (`make model`).
 - Coverage is not measured yet.
 - Design review rows marked open in `doc/design_review.rst` have no test yet.
