@@ -52,7 +52,7 @@ unit-%:
 	  || (tail -40 $(BUILD)/unit/$*/build.log; exit 1)
 	scripts/run_unit.sh $(BUILD)/unit/$*/obj/tb_$* dv/unit/$*/seeds $(BUILD)/unit/$*
 
-test: unit top
+test: unit top top-minimal
 
 # top-level tests, formal proofs, models, synthesis and mutants
 include dv/tb/top.mk

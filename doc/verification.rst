@@ -542,3 +542,13 @@ uses the reading below.
   sender, which is far below ``REPLAY_TIMEOUT``. A die with LP enabled may
   hold ``o_phy_lp_req`` high while its peer never requests, and
   ``i_phy_lp_ack`` then stays low.
+
+Build options
+-------------
+
+``make top-minimal`` builds both instances with the tunnel, time transfer and
+low-power idle removed and runs the main-path tests on them: the stream
+tests, the rate sets, sparse sources, efficiency, both one-sided resets, the
+first cycle after reset, the registers, bit errors, a CRC error in a burst of
+three-piece flits and a forced retrain. ``make test`` runs it after ``make
+top``.

@@ -17,3 +17,13 @@ top:
 	  --Mdir $(TOP_BUILD)/obj -o tb_top > $(TOP_BUILD)/build.log 2>&1 \
 	  || (grep -m 20 '%Error' $(TOP_BUILD)/build.log; tail -5 $(TOP_BUILD)/build.log; exit 1)
 	scripts/run_top.sh $(TOP_BUILD)/obj/tb_top $(TOP_LIST) $(TOP_KNOWN) $(TOP_BUILD) "$(TESTS)"
+
+# the build with all three options removed, through the main-path tests
+MINIMAL_TESTS := one_channel all_channels random_keep random_last_keep null_packets stalled_egress \
+  rate_quad rate_five sparse_samples efficiency reset_a reset_b reset_first_cycle apb_registers \
+  bit_errors crc_three_piece retrain
+
+.PHONY: top-minimal
+top-minimal:
+	@$(MAKE) --no-print-directory top BUILD=$(BUILD)/minimal \
+	  TOP_GEN="-GTUNNEL_EN=0 -GTIME_EN=0 -GLP_EN=0" TESTS="$(MINIMAL_TESTS)"
