@@ -449,7 +449,9 @@ Faults planted by hand in a copy of the unit were caught: replay from the
 base plus one, no replay timer, replays that ignore the piece debt, and a
 transmit stamp one cycle early. A replayed header with a stale ack was not
 caught, because the return path sends no DATA and its ack never changes.
-Synthesis, timing and the formal go-back-N proof were not run on this logic.
+The go-back-N proof of the replay state (``make formal``, described in
+``doc/formal.rst``) runs on ``bl_flit_tx_replay`` against an abstract
+receiver and channel.
 
 Known limits
 ------------

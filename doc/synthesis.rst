@@ -117,146 +117,119 @@ endpoints are timed.
 Results
 -------
 
-All figures are from ``make synth``. Setup slack is taken at the ``WC`` corner
-before placement, with ideal clocks and no wire parasitics.
+All figures are from ``make synth`` on the RTL with replay, the register
+tunnel and low-power idle built, before time transfer was added. Setup slack
+is taken at the ``WC`` corner before placement, with ideal clocks and no wire
+parasitics.
 
 .. list-table:: Standard cells by unit (SRAM macros excluded)
    :header-rows: 1
 
    * - unit
      - cells
+     - flops
      - budget
      - SRAM macros
    * - ``bl_ingress``
-     - 35,854
+     - 35,386
+     - 4,268
      - 11,500
      - 0
    * - ``bl_segbuf``
-     - 5,427
+     - 7,122
+     - 951
      - 2,000
      - 4
    * - ``bl_sched``
-     - 9,364
+     - 9,130
+     - 1,245
      - 2,000
      - 0
    * - ``bl_flit_tx``
-     - 30,272
+     - 29,354
+     - 2,718
      - 6,000
-     - 0
+     - 1
    * - ``bl_flit_rx``
-     - 17,034
+     - 16,592
+     - 2,632
      - 4,000
      - 0
    * - ``bl_rxbuf``
-     - 24,869
+     - 25,174
+     - 4,122
      - 8,500
      - 9
    * - ``bl_link``
-     - 634
+     - 870
+     - 216
      - 500
      - 0
    * - ``bl_tunnel``
-     - 3,302
+     - 7,571
+     - 1,684
      - 3,000
      - 0
    * - ``bl_d2d`` glue
-     - 51
+     - 53
+     - 1
      -
      - 0
    * - total
-     - 126,807
+     - 131,252
+     - 17,837
      - target below 40,000
-     - 13
+     - 14
 
-The total is 126,807 standard cells against the target of below 40,000, so
-the target is missed. Flops account for 16,454 cells and buffers inserted by
-abc for 13,127. The replay buffer is not in the count. Its RAM has no read
-path yet, so yosys removes the ``fakeram7_64x256`` instance and the count was
-not taken with every feature built in.
+The total is 131,252 standard cells against the target of below 40,000, so
+the target is missed by a factor of about 3.3. Flops account for 17,837 cells
+and buffers inserted by abc for 13,439. Every expected macro is present (13
+``fakeregfile_128x64`` and one ``fakeram7_64x256``). The four largest units
+carry most of the excess: the ingress lanes and per-port planners, the
+transmit assembly ring with its byte-wide write selects, the receive buffer's
+per-port output buffers and lane selects, and the receiver's 56-byte piece
+rotation.
 
-.. list-table:: Ten worst setup endpoints (WC, before placement)
-   :header-rows: 1
-
-   * - startpoint
-     - endpoint
-     - slack (ps)
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[18]``
-     - -2529.1
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[24]``
-     - -2517.7
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[26]``
-     - -2514.9
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[27]``
-     - -2509.2
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[17]``
-     - -2502.3
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[6]``
-     - -2502.3
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[8]``
-     - -2498.3
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[21]``
-     - -2496.2
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[15]``
-     - -2492.9
-   * - ``i_phy_rx_data[1]``
-     - ``u_flit_rx/crc_r[19]``
-     - -2489.5
-
-.. list-table:: Worst setup path and failing endpoints by unit
+.. list-table:: Worst setup slack by unit (WC, before placement)
    :header-rows: 1
 
    * - unit
      - failing endpoints
      - worst slack (ps)
-     - worst path
-   * - ``bl_flit_rx``
-     - 32
-     - -2529.1
-     - ``i_phy_rx_data[1]`` to ``crc_r[18]``
-   * - ``bl_flit_tx``
-     - 1,831
-     - -1853.3
-     - ``u_replay.acked_r[0]`` to ``o_phy_tx_data[251]``
    * - ``bl_ingress``
-     - 486
-     - -1187.0
-     - ``g_port[1].u_port.o_wr_banks[0]`` through the ``bl_segbuf`` write
-       allocator to ``g_port[13].u_port.o_wr_banks[0]``
-   * - ``bl_segbuf``
-     - 5
-     - -63.7
-     - ``u_flit_tx/beat1_r`` to ``u_rd_alloc.word_r[17]``
-   * - ``bl_sched``
+     - 9
+     - -55.6
+   * - ``bl_flit_tx``
      - 0
-     - 21.6
-     -
+     - 13.5
    * - ``bl_rxbuf``
      - 0
-     - 138.4
-     -
+     - 170.1
+   * - ``bl_flit_rx``
+     - 0
+     - 939.2
    * - ``bl_tunnel``
      - 0
-     - 1034.6
-     -
+     - 1,004.7
+   * - ``bl_segbuf``
+     - 0
+     - 1,080.6
    * - ``bl_link``
      - 0
-     - 1075.5
-     -
+     - 1,089.0
+   * - ``bl_sched``
+     - 0
+     - 1,141.8
 
-In all, 2,354 endpoints fail setup, with a total negative slack of
--425,798 ps. The worst path from ``i_rst_n`` has a slack of 30.2 ps.
+Nine endpoints fail, with a total negative slack of -299.6 ps. All start at
+the write allocator's priority pointer (``u_segbuf/u_wr_alloc.priority_r``),
+which selects the rotation of every request, and end at the request registers
+of ingress ports 0, 10, 12 and 13. The worst path from ``i_rst_n`` has a
+slack of 24.3 ps. The tightest passing path is the transmitter's TIME stamp,
+a 64-bit increment in one cycle.
 
-The two CRC paths are long chains of XOR cells. The receiver computes its CRC
-from ``i_phy_rx_data`` in the cycle in which the beat arrives, after the
-1,000 ps input delay. The transmitter computes the CRC field of beat 1 in the
-cycle in which the beat is selected. The ingress path is a round trip through
-the write allocator within one cycle.
+An earlier run, with the CRC written as a loop of single-bit steps and the
+write allocator as a 32-step greedy chain, failed 2,354 endpoints with a
+worst slack of -2,529 ps. Rewriting the CRC as one balanced parity tree per
+output bit closed both CRC paths, and the grouped lookahead allocator took
+the ingress loop from -1,235 ps to -55.6 ps.

@@ -1,0 +1,141 @@
+Formal proofs
+=============
+
+``make formal`` runs every SymbiYosys proof listed in ``formal/formal.mk``.
+Each proof has a property module in ``formal/`` that instantiates the RTL
+unchanged, drives its inputs from an abstract environment and checks the
+properties as immediate assertions. The RTL is read through ``read_slang``
+with ``SYNTHESIS`` and ``FORMAL`` defined, which hides the RTL's own
+concurrent assertions. Results go to ``$(BUILD)/formal``, one folder per
+proof task.
+
+The segment-buffer read allocator proof (``rd_alloc``) is described with its
+unit in ``segbuf.rst``.
+
+Go-back-N transmit state
+------------------------
+
+``formal/gbn.sby`` checks ``bl_flit_tx_replay`` at ``SEQ_WIDTH`` = 3, so
+sequence numbers run modulo 8 and at most four flits are unacknowledged. The
+property module ``formal/bl_gbn_props.sv`` closes the loop with a receiver and
+a channel in each direction. All faults, delays and choices are free inputs
+of the module.
+
+.. list-table:: Environment
+   :header-rows: 1
+
+   * - part
+     - behaviour
+   * - slot choice
+     - a new DATA flit or a replayed flit starts in any cycle that is not a
+       beat 1, with the link ready and no resume. A new flit needs a window
+       that is not full, no replay pending and a non-zero piece count, and a
+       replay needs ``o_replay_ready``. ``i_data_beat1`` follows every new
+       flit and never a replay.
+   * - payload
+     - ``i_half`` is free. Bits 0 and 223 of each half are the flit's tag,
+       and the tags and piece count written for every sequence number are
+       kept in the property module.
+   * - forward channel
+     - an in-order queue of two flits, entered in the flit's beat 1 cycle.
+       A flit can be lost on entry (also when the queue is full), held in
+       the queue for any number of cycles, or corrupted on delivery.
+   * - receiver
+     - the sequence check of ``bl_flit_rx``: accept when the seq equals the
+       expected number, NAK on a bad CRC or a flit ahead, blocked until the
+       next accept, and an ack resend on a duplicate
+   * - return channel
+     - an in-order queue of two messages, each holding the cumulative ack
+       (expected number minus one) and the pending NAK. The receiver sends a
+       message in any cycle it chooses. A message can be lost on entry or
+       held for any number of cycles, and a corrupted one counts as lost.
+   * - retrain
+     - ``i_resume`` in any cycle without a flit start, with
+       ``i_resume_seq`` set to the receiver's expected number. Both queues
+       are emptied in that cycle.
+   * - settings
+     - ``i_replay_timeout`` and ``i_replay_limit`` are free but held after
+       reset. ``i_link_ready`` is free.
+
+Errors stop when the ``i_faults`` input is first low. From that cycle on, no
+flit or message is lost, corrupted or held, the receiver sends a message in
+every cycle in which its ack changed or it has a NAK or a resend to send, the
+link stays ready, no resume occurs, and a replayed flit starts in the first
+free cycle after ``o_replay_ready``. Reset is applied in the first cycle only,
+and ``i_flush`` is held low.
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``accepted_even_tag``, ``accepted_odd_tag``, ``accepted_pieces``
+     - every flit the receiver accepts carries both payload tags and the
+       piece count stored for its sequence number. Because the receiver
+       accepts only its expected number and then advances, each number is
+       accepted once and in order, and a stale flit from an earlier pass of
+       the same number is never accepted.
+   * - ``receiver_in_window``
+     - the receiver's expected number lies between the base and the next
+       new number, so no flit leaves the window before it was accepted
+   * - ``window_bound``
+     - at most four flits are unacknowledged
+   * - ``replay_ptr_in_window``
+     - the replay pointer lies between the base and the next new number
+   * - ``replay_reads_own_flit``
+     - a replay read returns the seq at the pointer
+   * - ``ack_within_bound``
+     - once errors have stopped, the base advances or the window empties
+       within ``BOUND`` cycles (a counter that restarts on ack progress and
+       on an empty window)
+
+The safety properties are checked with any timeout and limit. The progress
+property needs ``i_replay_timeout`` at most ``TIMEOUT_MAX`` (1 in the proof)
+and a non-zero ``i_replay_limit``, because a limit of zero stops every replay
+and only a retrain recovers. ``BOUND`` is 20 cycles. The base flit is then
+acknowledged within 20 cycles of becoming the base or of the end of errors,
+so every outstanding flit is acknowledged within 80.
+
+The same properties, and the environment rules as assumptions, are written as
+concurrent assertions in the property module outside ``FORMAL``. Verilator
+elaborates them (``--lint-only --assert``) but no simulation drives the module.
+The window and pointer properties are also concurrent assertions in
+``bl_flit_tx_replay`` itself.
+
+.. list-table:: Proof tasks
+   :header-rows: 1
+
+   * - task
+     - properties
+     - engine and mode
+     - result
+   * - ``safety``
+     - all but ``ack_within_bound``
+     - ``abc pdr``, prove
+     - pass, unbounded (PDR closes near frame 30), 95 to 110 s
+   * - ``progress``
+     - ``ack_within_bound``
+     - ``abc bmc3``, bmc
+     - pass, bounded at depth 36, 35 to 65 s
+
+The progress result is bounded, so a stall that starts late in a longer run
+is not excluded. PDR did not close the progress counter within five
+minutes. Runs by hand calibrated the bound at depth 36 to 40. With a timeout
+of at most 1, a bound of 16 fails (a stall of 16 cycles is reached at step
+28) and 20 passes. With a timeout of at most 3, 20 fails at step 32 and 24 and
+28 pass.
+
+Two faults planted by hand in a copy of ``bl_flit_tx_replay`` were caught by
+the safety properties, checked with ``abc bmc3`` to depth 24, within 6 cycles.
+A replay that starts from the base plus one fails ``replay_ptr_in_window``,
+and the odd row of a new flit written at the next number instead of its own
+fails ``accepted_odd_tag``.
+
+Not covered
+-----------
+
+The proof leaves out ``i_flush`` and resets after the first cycle, a timeout
+above 1 for progress, and payload bits other than the tag bits. CRC is
+assumed to catch every corruption. The slot choice, piece debt and headers of
+``bl_flit_tx`` and the real ``bl_flit_rx`` are replaced by the abstract
+environment above, and each channel holds at most two entries.
