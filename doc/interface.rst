@@ -585,13 +585,39 @@ zero.
 Time transfer
 -------------
 
-After each ``i_frame_pulse`` the adapter sends a TIME flit. The receiver's
-one-way measurement is its capture time (local time when beat 0 arrived)
-minus the transmit stamp. ``o_time_offset`` is half the difference of the two
-one-way measurements plus ``ASYM_CORRECTION``. ``o_remote_frame_pulse`` is
-raised at local time (remote frame time + k x ``FRAME_PERIOD`` + offset +
-``PULSE_OFFSET``). A TIME flit with a bad CRC is dropped and counted
-(``CNT_TIME_DROPPED``). With no time transfer built both outputs are zero.
+After each ``i_frame_pulse`` the adapter sends a TIME flit that carries the
+local time of that pulse (the frame time). A die's own one-way measurement
+``m_in`` is the capture time of a good TIME flit (the local time when its
+beat 0 was sampled) minus the transmit stamp in that flit. The flit also
+carries the far die's latest measurement ``m_out`` of the opposite direction.
+Each good TIME flit whose ``m_out`` is valid updates the offset and the link
+delay, in 64-bit two's complement arithmetic:
+
+.. code-block:: text
+
+   o_time_offset = (m_out - m_in + ASYM_CORRECTION) >> 1  (arithmetic shift)
+   LINK_DELAY    = bits 31:0 of ((m_in + m_out) >> 1)
+
+``ASYM_CORRECTION`` (sign-extended) must be programmed on each die to the
+one-way delay into that die minus the one-way delay out of it, in cycles. It
+stays zero on a symmetric link. With 8 cycles from A to B and 16 from B to A,
+A is programmed to 8 and B to -8. Both offsets are then exact, and
+``LINK_DELAY`` reads 12 on both dies.
+
+``o_remote_frame_pulse`` is high for one cycle at every local time
+``F - o_time_offset + PULSE_OFFSET + k x FRAME_PERIOD`` (k = 0, 1, 2 ...),
+where ``F`` is the frame time of the latest good TIME flit and
+``PULSE_OFFSET`` is sign-extended. Targets earlier than the capture time of
+that flit plus 10 are skipped, and until then the targets of the previous
+flit are kept. No pulse is raised before the first offset is known. A series
+whose first target lies 2^33 cycles or more from the local time is ignored.
+``FRAME_PERIOD`` must be at least 2.
+
+A TIME flit with a bad CRC is dropped. A good TIME flit whose frame time is
+more than 1.5 x ``FRAME_PERIOD`` after that of the previous good TIME flit,
+with the link ACTIVE in between, increments ``CNT_TIME_DROPPED`` by one,
+however many flits were lost. With no time transfer built both outputs,
+``LINK_DELAY`` and ``CNT_TIME_DROPPED`` are zero and no TIME flit is sent.
 
 Register map
 ------------

@@ -439,6 +439,22 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        cycles of its transmission, ``lp_ack`` low, no replay, retrain or
        segment drop, every packet exact
      - low power enabled on one side
+   * - ``time_transfer``
+     - ``FRAME_PERIOD`` 10,000, ``PULSE_OFFSET`` -300 on A and 1,000 on B,
+       ``ASYM_CORRECTION`` set on each die to the PHY latency into it minus
+       the latency out of it. Ten frame pulses on each die, B's 3,217 cycles
+       after A's, with 6 packets per port each way at the start. The fourth
+       TIME flit from A to B is corrupted. Runs at 8/8, 16/16 and 8/16 cycles
+       of PHY latency
+     - every remote frame pulse within one cycle of the far die's pulse
+       time converted with the true counter offset plus ``PULSE_OFFSET``,
+       consecutive remote pulses one period apart (one cycle either way),
+       ``o_time_offset`` within one cycle of the true offset at every
+       remote pulse, at least 10 remote pulses per die (two periods are
+       extrapolated after the last far pulse), ``TIME_OFFSET_LO/HI`` equal
+       to ``o_time_offset``, ``LINK_DELAY`` half the sum of the two
+       latencies, ``CNT_TIME_DROPPED`` 1 on B and 0 on A, every packet exact
+     - time transfer, design review finding 11
 
 The admission sequence writes ``RATE[0]`` = 5,000 and ``RATE[1]`` = 734
 (sum 5,734, accepted), then ``RATE[2]`` = 1 (refused, register unchanged,

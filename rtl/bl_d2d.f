@@ -29,5 +29,6 @@ bl_tunnel_field.sv
 bl_tunnel_regs.sv
 bl_tunnel_axil_sub.sv
 bl_tunnel_axil_mgr.sv
+bl_tunnel_time.sv
 bl_tunnel.sv
 bl_d2d.sv

@@ -110,6 +110,8 @@ module bl_tunnel #(
 
   logic tunnel_timeout;
   logic tunnel_stale;
+  logic time_dropped;
+  logic [31:0] link_delay;
 
   // register file
   bl_tunnel_regs #(
@@ -144,9 +146,9 @@ module bl_tunnel #(
       .i_events         (i_events),
       .i_tunnel_timeout (tunnel_timeout),
       .i_tunnel_stale   (tunnel_stale),
-      .i_time_dropped   (1'b0),
+      .i_time_dropped   (time_dropped),
       .i_time_offset    (o_time_offset),
-      .i_link_delay     ('0),
+      .i_link_delay     (link_delay),
       .o_err_count      (o_err_count),
       .o_replay_count   (o_replay_count),
       .o_irq            (o_irq)
@@ -333,15 +335,46 @@ module bl_tunnel #(
   end
 
   // time transfer
-  assign o_remote_frame_pulse = 1'b0;
-  assign o_time_offset = '0;
-  assign o_time_req = 1'b0;
-  assign o_time_msg = '0;
+  if (TIME_EN) begin : g_time
+    bl_tunnel_time u_time (
+        .i_clk               (i_clk),
+        .i_rst_n             (i_rst_n),
+        .i_time              (i_time),
+        .i_frame_pulse       (i_frame_pulse),
+        .i_link_active       (i_link_active),
+        .i_frame_period      (o_cfg.frame_period),
+        .i_pulse_offset      (o_cfg.pulse_offset),
+        .i_asym_correction   (o_cfg.asym_correction),
+        .o_time_req          (o_time_req),
+        .o_time_msg          (o_time_msg),
+        .i_time_sent         (i_time_sent),
+        .i_time_valid        (i_time_valid),
+        .i_time_rx_msg       (i_time_rx_msg),
+        .i_time_capture      (i_time_capture),
+        .o_remote_frame_pulse(o_remote_frame_pulse),
+        .o_time_offset       (o_time_offset),
+        .o_link_delay        (link_delay),
+        .o_time_dropped      (time_dropped)
+    );
 
-  // inputs that time transfer will use
-  logic unused_inputs;
-  assign unused_inputs = ^{i_apb_pprot, i_time, i_frame_pulse, i_time_sent, i_time_stamp,
-                           i_time_valid, i_time_rx_msg, i_time_capture};
+    // bl_flit_tx stamps the flit itself
+    logic unused_stamp;
+    assign unused_stamp = ^i_time_stamp;
+  end else begin : g_no_time
+    assign o_remote_frame_pulse = 1'b0;
+    assign o_time_offset = '0;
+    assign o_time_req = 1'b0;
+    assign o_time_msg = '0;
+    assign link_delay = '0;
+    assign time_dropped = 1'b0;
+
+    logic unused_time;
+    assign unused_time = ^{i_time, i_frame_pulse, i_time_sent, i_time_stamp, i_time_valid,
+                           i_time_rx_msg, i_time_capture};
+  end
+
+  logic unused_pprot;
+  assign unused_pprot = ^i_apb_pprot;
 
 `ifndef SYNTHESIS
   if (!TUNNEL_EN) begin : g_check_no_tunnel

@@ -1646,6 +1646,135 @@ module tb_top #(
     wait_low_power(8000);
   endtask
 
+  task automatic test_time_transfer();
+    localparam logic [11:0] REG_FRAME_PERIOD = 12'h040;
+    localparam logic [11:0] REG_PULSE_OFFSET = 12'h044;
+    localparam logic [11:0] REG_ASYM_CORRECTION = 12'h048;
+    localparam logic [11:0] REG_CNT_TIME_DROPPED = 12'h128;
+    localparam logic [11:0] REG_TIME_OFFSET_LO = 12'h140;
+    localparam logic [11:0] REG_TIME_OFFSET_HI = 12'h144;
+    localparam logic [11:0] REG_LINK_DELAY = 12'h148;
+    localparam longint PERIOD = 10000;
+    localparam int FRAMES = 10;
+    longint pulse_offset [2];
+    longint asym [2];
+    longint true_offset [2];
+    longint first_pulse [2];
+    longint last_recovered [2];
+    int pulses [2];
+    int recovered [2];
+    bit done;
+    logic [31:0] low;
+    logic [31:0] high;
+
+    // far minus local, and the correction each die needs: delay into it minus delay out of it
+    pulse_offset[DIE_A] = -300;
+    pulse_offset[DIE_B] = 1000;
+    asym[DIE_A] = longint'(phy_latency[DIE_B]) - longint'(phy_latency[DIE_A]);
+    asym[DIE_B] = longint'(phy_latency[DIE_A]) - longint'(phy_latency[DIE_B]);
+    true_offset[DIE_A] = longint'(local_time[DIE_B] - local_time[DIE_A]);
+    true_offset[DIE_B] = longint'(local_time[DIE_A] - local_time[DIE_B]);
+    for (int d = 0; d < 2; d++) begin
+      apb_write(d, REG_FRAME_PERIOD, 32'(PERIOD));
+      apb_write(d, REG_PULSE_OFFSET, 32'(pulse_offset[d]));
+      apb_write(d, REG_ASYM_CORRECTION, 32'(asym[d]));
+      apb_wait(d);
+      pulses[d] = 0;
+      recovered[d] = 0;
+      last_recovered[d] = -1;
+    end
+
+    // traffic keeps DATA flits ahead of the TIME flits for the first frames
+    for (int i = 0; i < 6; i++)
+      for (int d = 0; d < 2; d++)
+        for (int c = 0; c < N; c++) add_packet(d, c, 1, 512, KEEP_RANDOM_LAST);
+
+    // the fourth TIME flit from A to B is lost
+    corrupt(DIE_A, 3, 1, 3);
+
+    done = 1'b0;
+    fork
+      for (int d = 0; d < 2; d++) begin
+        fork
+          automatic int die = d;
+          begin
+            repeat (100 + die * 3217) @(posedge clk);
+            for (int f = 0; f < FRAMES; f++) begin
+              frame_pulse[die] <= 1'b1;
+              @(posedge clk);
+              frame_pulse[die] <= 1'b0;
+              repeat (PERIOD - 1) @(posedge clk);
+            end
+          end
+        join_none
+      end
+      begin
+        repeat (100 + 3217 + FRAMES * PERIOD + 2 * PERIOD + PERIOD / 2) @(posedge clk);
+        done = 1'b1;
+      end
+      while (!done) begin
+        @(posedge clk);
+        for (int d = 0; d < 2; d++) begin
+          longint now = longint'(local_time[d]);
+          if (frame_pulse[d]) begin
+            if (pulses[d] == 0) first_pulse[d] = now;
+            pulses[d]++;
+          end
+          if (!TIME_EN) begin
+            if (remote_frame_pulse[d] !== 1'b0 || time_offset[d] !== '0)
+              error($sformatf("die %s: time output active in a build without time transfer", die_name(d)));
+          end else if (remote_frame_pulse[d] === 1'b1) begin
+            longint error_cycles;
+            recovered[d]++;
+            if (pulses[1-d] == 0) begin
+              error($sformatf("die %s: remote frame pulse at %0d before any far pulse", die_name(d), now));
+            end else begin
+              // distance from the nearest ideal pulse
+              error_cycles = (now - pulse_offset[d] + true_offset[d] - first_pulse[1-d]) % PERIOD;
+              if (error_cycles < 0) error_cycles += PERIOD;
+              if (error_cycles > PERIOD / 2) error_cycles -= PERIOD;
+              if (error_cycles > 1 || error_cycles < -1)
+                error($sformatf("die %s: remote frame pulse %0d cycles from its ideal time", die_name(d),
+                                error_cycles));
+            end
+            if (last_recovered[d] >= 0 && (now - last_recovered[d] > PERIOD + 1 ||
+                                           now - last_recovered[d] < PERIOD - 1))
+              error($sformatf("die %s: remote frame pulses %0d cycles apart, period %0d", die_name(d),
+                              now - last_recovered[d], PERIOD));
+            if (longint'(time_offset[d]) - true_offset[d] > 1 || longint'(time_offset[d]) - true_offset[d] < -1)
+              error($sformatf("die %s: o_time_offset %0d, true offset %0d", die_name(d),
+                              longint'(time_offset[d]), true_offset[d]));
+            last_recovered[d] = now;
+          end
+        end
+      end
+    join
+
+    for (int d = 0; d < 2; d++) begin
+      $display("die %s: %0d frame pulses, %0d remote frame pulses, offset %0d", die_name(d), pulses[d],
+               recovered[d], longint'(time_offset[d]));
+      if (TIME_EN && recovered[d] < FRAMES)
+        error($sformatf("die %s: %0d remote frame pulses for %0d far frames and two extrapolated", die_name(d),
+                        recovered[d], FRAMES));
+    end
+
+    if (TIME_EN) begin
+      if (corrupted[DIE_A] != 1) error($sformatf("%0d TIME flits corrupted, expected 1", corrupted[DIE_A]));
+      expect_count(DIE_A, REG_CNT_TIME_DROPPED, "CNT_TIME_DROPPED", 0, 0);
+      expect_count(DIE_B, REG_CNT_TIME_DROPPED, "CNT_TIME_DROPPED", 1, 1);
+      for (int d = 0; d < 2; d++) begin
+        apb_read(d, REG_TIME_OFFSET_LO, low);
+        apb_read(d, REG_TIME_OFFSET_HI, high);
+        if ({high, low} !== time_offset[d])
+          error($sformatf("die %s: TIME_OFFSET reads 0x%08h_%08h, o_time_offset 0x%016h", die_name(d), high, low,
+                          time_offset[d]));
+        expect_count(d, REG_LINK_DELAY, "LINK_DELAY", (phy_latency[DIE_A] + phy_latency[DIE_B]) / 2,
+                     (phy_latency[DIE_A] + phy_latency[DIE_B] + 1) / 2);
+      end
+    end
+    drain(60000);
+  endtask
+
   task automatic test_lp_one_sided();
     apb_write(DIE_A, REG_LP_CTRL, (32'd50 << 16) | 32'd1);
     apb_wait(DIE_A);
@@ -1745,6 +1874,7 @@ module tb_top #(
       "lp_idle": test_lp_idle();
       "lp_outstanding": test_lp_outstanding();
       "lp_one_sided": test_lp_one_sided();
+      "time_transfer": test_time_transfer();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
