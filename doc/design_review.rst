@@ -108,7 +108,9 @@ First review
      - The recovered frame pulse is off by half the path asymmetry.
      - medium
      - A programmed asymmetry correction is added to the offset.
-     - Open: time transfer is not built yet.
+     - ``make top`` test ``time_transfer`` at PHY latencies 8/8, 16/16 and
+       8/16 with the correction programmed: every recovered pulse within one
+       cycle of its ideal time.
 
 Second review
 -------------

@@ -137,7 +137,6 @@ Tunnel and time transfer
 The register tunnel is described in ``doc/tunnel.rst``. Its timeout and stale
 counts feed ``CNT_TUNNEL_TIMEOUT`` and ``CNT_TUNNEL_STALE``. With
 ``TUNNEL_EN`` at zero, every access on the subordinate port completes with
-SLVERR and reads return zero. Time transfer is not built yet, so no TIME flit
-is requested, and ``o_remote_frame_pulse``, ``o_time_offset``,
-``TIME_OFFSET_LO``, ``TIME_OFFSET_HI``, ``LINK_DELAY`` and
-``CNT_TIME_DROPPED`` read zero.
+SLVERR and reads return zero. Time transfer is described in ``doc/time.rst``.
+It drives ``TIME_OFFSET_LO``, ``TIME_OFFSET_HI``, ``LINK_DELAY`` and
+``CNT_TIME_DROPPED``, all of which read zero with ``TIME_EN`` at zero.
