@@ -22,7 +22,7 @@ VFLAGS := --timing --assert -Wall -Wno-fatal --x-assign unique --x-initial uniqu
 
 UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 
-.PHONY: all ci lint elab test unit top model formal synth mutants clean
+.PHONY: all ci lint elab test unit top model formal synth mutants cells clean
 
 all: lint test elab
 
@@ -40,6 +40,11 @@ lint:
 elab:
 	@mkdir -p $(BUILD)/elab
 	scripts/elab.sh $(BUILD)/elab
+
+# generic-cell count of one unit, for example make cells UNIT=bl_ingress
+UNIT ?= bl_d2d
+cells:
+	scripts/unit_cells.sh $(UNIT) $(BUILD)/cells
 
 # unit testbenches: dv/unit/<name>/tb_<name>.sv with dv/unit/<name>/files.f
 unit: $(addprefix unit-,$(UNIT_TESTS))
