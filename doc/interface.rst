@@ -134,7 +134,11 @@ Everything is synchronous to the rising edge of ``i_clk`` (400 MHz).
    * - ``o_phy_lp_req``, ``i_phy_lp_ack``
      - out, in
      - 1
-     - low-power handshake. No beats flow while ``i_phy_lp_ack`` is high.
+     - low-power handshake. The PHY raises ``i_phy_lp_ack`` on both sides
+       only in a cycle after one in which both sides requested, and only
+       after it has delivered every beat driven before that cycle. It drops
+       the acknowledge within one cycle of either request falling. No beats
+       flow while ``i_phy_lp_ack`` is high.
 
 .. list-table:: Registers, tunnel and time
    :header-rows: 1
@@ -449,11 +453,23 @@ nothing: each side resumes sending from the peer's expected sequence number.
 
 Low-power idle (``LP_EN`` built and ``LP_CTRL.ENABLE`` set) is entered after
 ``LP_CTRL.DELAY`` cycles (default 256) in which the link was ACTIVE, every
-flit was acknowledged and nothing was waiting to be sent. The adapter then
-raises ``o_phy_lp_req``. It drops the request and returns to ACTIVE when any
-of those conditions stops holding, including received DATA, unsent ack or
-credit news, ingress data, a tunnel access, a due TIME flit or a fall of
+flit was acknowledged and nothing was waiting to be sent. Data that waits for
+credit counts as waiting. The adapter then raises ``o_phy_lp_req``, one cycle
+after the delay ends. It drops the request and returns to ACTIVE when any of
+those conditions stops holding, including received DATA, unsent ack or credit
+news, ingress data, a tunnel access, a due TIME flit or a fall of
 ``i_phy_lp_ack``. Ingress keeps accepting throughout.
+
+Until the PHY acknowledges, the adapter keeps its ACK refresh running, so a
+credit return lost just before the request still reaches a peer whose data
+waits for it. The request is low in the first cycle of every 64 counted from
+the first LP cycle and in the last four, and a flit may start only in those
+last four cycles. A refresh sent there returns the side to ACTIVE. Once the
+acknowledge has been seen the request stays high and nothing is sent.
+``o_link_state`` and ``LINK_STATUS`` show LP only from the cycle after the
+acknowledge is seen, and ACTIVE while the request waits. Because the PHY
+delivers every beat in flight before it acknowledges, any ``LP_CTRL.DELAY``
+is safe, including values below the PHY latency.
 
 Register tunnel
 ---------------

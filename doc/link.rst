@@ -40,15 +40,17 @@ States
      - TRAIN once ``i_phy_train_done`` is low, or after 16 cycles
    * - LP
      - high
-     - ``o_tx_enable`` low, ``o_rx_enable`` low while ``i_phy_lp_ack`` is
-       high
+     - ``o_tx_enable`` high only in send windows, both low while
+       ``i_phy_lp_ack`` is high
      - ACTIVE on a wake cause, INIT on a peer reset, RETRAIN on a retrain
        cause
 
-``o_active`` is high in ACTIVE only. The enables follow the next state, so
-they fall in the cycle the state leaves INIT, ACTIVE or LP. Both are also
-forced low, in the same cycle, while ``i_phy_lp_ack`` is high, and
-``o_tx_enable`` is low throughout LP.
+``o_state`` shows LP only once the PHY has acknowledged the request. Before
+that it shows ACTIVE, and ``o_active`` is high in ACTIVE only, so the other
+units treat a side that is still waiting for the acknowledge as ACTIVE. The
+enables follow the next state, so they fall in the cycle the state leaves
+INIT, ACTIVE or LP. Both are also forced low, in the same cycle, while
+``i_phy_lp_ack`` is high.
 ``o_phy_train_req`` is also forced low while ``i_rst_n`` is low.
 
 RETRAIN holds ``o_phy_train_req`` low until the PHY drops
@@ -206,46 +208,75 @@ is still idle in the first, so it rises exactly ``i_lp_entry_delay`` + 1
 cycles after the first idle cycle. A delay of 0 behaves as 1. Entry waits one
 cycle when an INIT arrives in the last cycle of the count.
 
-The PHY raises ``i_phy_lp_ack`` on both sides only while both request, and no
-beats flow while it is high. The unit therefore drives ``o_tx_enable`` and
-``o_rx_enable`` low while ``i_phy_lp_ack`` is high. The input gates the
-enables directly because the acknowledge may stay high for a cycle or more
-after the request falls. While the request is high and the acknowledge is
-still low, the peer may be sending, so ``o_rx_enable`` stays high and the
-receiver keeps taking flits.
+The PHY raises ``i_phy_lp_ack`` on both sides only in a cycle after one in
+which both sides requested, and only once every beat that either side drove
+before that cycle has been delivered. No beats flow while it is high. The
+unit drives ``o_tx_enable`` and ``o_rx_enable`` low while ``i_phy_lp_ack`` is
+high. The input gates the enables directly because the acknowledge may stay
+high for a cycle after the request falls. While the request is high and the
+acknowledge is still low, the peer may be sending, so ``o_rx_enable`` stays
+high and the receiver keeps taking flits.
 
-``o_tx_enable`` is held low for the whole of LP, and the request waits for
-the second LP cycle. The transmitter registers its beats, so a flit that
-starts in a cycle reaches the PHY one and two cycles later. The ACK refresh
-can start a flit without clearing ``i_tx_idle`` in that cycle, and when this
-happens in the last ACTIVE cycle, the flit makes the side busy in the first
-LP cycle and cancels the entry before any request. Any flit that started
-earlier has left the PHY port before the acknowledge can rise. Nothing needs
-to start in LP, because DATA and ACK flits wait for the return to ACTIVE, and
-a due TIME flit or a pending INIT keeps the side out of LP.
+A side that requests must keep its ACK refresh going until the PHY
+acknowledges. Otherwise a lost credit return deadlocks the link: the peer's
+data waits for the credit, so the peer never requests, and the credit is only
+sent again by the refresh. The transmitter registers its beats, so a flit
+that starts in cycle t drives the PHY in t + 1 and t + 2, and the request must
+be low in t and t + 1 to keep the acknowledge off those beats. LP is therefore
+split into request and send phases, paced by the INIT timer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - LP cycle (from the first LP cycle, modulo 64)
+     - ``o_phy_lp_req``
+     - ``o_tx_enable``
+   * - 0
+     - low
+     - low
+   * - 1 to 59
+     - high
+     - low
+   * - 60 to 63
+     - low
+     - high
+   * - after the acknowledge
+     - high
+     - low
+
+The request rises in the second LP cycle and falls in the cycle after the
+last request cycle of each period, so a flit that starts in a send cycle has
+left the PHY port before the request rises again. Send windows stop once the
+acknowledge has been seen. Because ``o_state`` shows ACTIVE until then, the
+transmitter keeps counting its refresh period and sends a due refresh in the
+next window. The flit clears ``i_tx_idle`` in its second cycle, which takes
+the side back to ACTIVE. When the window comes in the cycle the acknowledge
+rises, the acknowledge falls again in the next cycle and wakes the side in
+the usual way.
+
+The ACK refresh can also start a flit in the last ACTIVE cycle without
+clearing ``i_tx_idle`` in that cycle. The flit then makes the side busy in the
+first LP cycle, before any request, and cancels the entry.
 
 LP returns to ACTIVE, and ``o_phy_lp_req`` falls in the next cycle, as soon
 as the side stops being idle, ``i_phy_lp_ack`` falls, or an INIT arrives.
 The count then starts again from zero. A received DATA flit is covered by
 ``i_tx_idle``, because it creates ack news. Ingress data, a tunnel access, a
-due TIME flit and transmit work are covered by the other idle inputs. The
-link resumes without a retrain. Retrain causes, a peer reset and
-``i_restart_req`` are taken in LP as in ACTIVE, so a fall of
+due TIME flit and transmit work are covered by the other idle inputs. A side
+whose data waits for credit is busy, because ``i_sched_busy`` covers every
+waiting descriptor. The link resumes without a retrain. Retrain causes, a
+peer reset and ``i_restart_req`` are taken in LP as in ACTIVE, so a fall of
 ``i_phy_train_done`` in LP retrains.
 
 A side may request while its peer does not, because the peer is busy or has
 low power disabled. The acknowledge then stays low and beats still flow. DATA
 from the peer wakes the side when its flit is checked, and the acknowledgment
-goes out at once, so the peer does not wait for its replay timer.
+goes out at once, so the peer does not wait for its replay timer. When a
+credit return from the requesting side was lost, the peer's data waits until
+the refresh in the next send window carries the credit.
 
-``o_active`` is low in LP, so ``bl_sched`` grants nothing there. Work that
-arrives in LP is granted, and an acknowledgment is sent, after the one cycle
-that the return to ACTIVE takes.
-
-``i_lp_entry_delay`` must be at least the PHY's one-way latency in cycles. A
-smaller delay lets the last flit sent before the idle run still be in flight
-when the acknowledge rises, and the peer's receiver, disabled by the
-acknowledge, loses it.
+Because the PHY delivers every beat in flight before it acknowledges, any
+``i_lp_entry_delay`` is safe, including values below the PHY latency.
 
 With ``LP_EN`` = 0 the unit never enters LP and ``o_phy_lp_req`` stays low.
 The idle inputs and ``i_phy_lp_ack`` are then ignored.
@@ -259,4 +290,5 @@ outstanding, that ``o_flush`` comes only with a fresh side outside ACTIVE, that
 transitions in the table above. For low power it checks that
 ``o_phy_lp_req`` is high only in LP, that it stays low and LP is never entered
 with ``LP_EN`` = 0, that both enables are low while ``i_phy_lp_ack`` is high,
-and that ``o_tx_enable`` is low in LP.
+that the request is low in every cycle in which the transmitter is enabled
+and in the cycle after, and that ``o_tx_enable`` is low once LP is shown.

@@ -51,6 +51,7 @@ module bl_link #(
 
   localparam int unsigned TIMER_WIDTH = $clog2(INIT_PERIOD);
   localparam int unsigned RETRAIN_CYCLES = 16;
+  localparam int unsigned LP_SEND_CYCLES = 4;
   localparam int unsigned POOL_WIDTH = 8;
   localparam logic [3:0] TUNNEL_DEPTH = TUNNEL_EN ? 4'(TUNNEL_FIFO_DEPTH) : 4'd0;
 
@@ -81,7 +82,13 @@ module bl_link #(
   logic [WIRE_SEQ_WIDTH-1:0] resume_seq_r;
   logic enable_r;
   logic lp_req_r;
+  logic lp_req_nxt;
   logic lp_ack_r;
+  logic lp_quiet_r;
+  logic lp_quiet_nxt;
+  logic lp_send_r;
+  logic lp_send_nxt;
+  link_state_e state_view;
   logic [15:0] idle_count_r;
   logic [15:0] idle_count_nxt;
 
@@ -100,6 +107,8 @@ module bl_link #(
   logic lp_idle;
   logic lp_delay_done;
   logic lp_ack_fall;
+  logic lp_stay;
+  logic lp_window;
 
   assign linked = state_r == LINK_INIT || state_r == LINK_ACTIVE || state_r == LINK_LP;
   assign msg_valid = i_init_valid && linked;
@@ -245,7 +254,14 @@ module bl_link #(
       // one INIT with active set on arrival, and one answer per INIT from a side
       // that is not active yet
       init_req_nxt = (state_r == LINK_INIT || answer) && !init_pending_nxt;
-      timer_nxt = '0;
+      // in LP the timer paces the send windows
+      if (state_nxt == LINK_ACTIVE) begin
+        timer_nxt = '0;
+      end else if (state_r != LINK_LP) begin
+        timer_nxt = '1;
+      end else begin
+        timer_nxt = timer_r - 1'b1;
+      end
     end else if (state_nxt == LINK_RETRAIN) begin
       init_pending_nxt = 1'b0;
       if (state_r != LINK_RETRAIN) begin
@@ -262,6 +278,17 @@ module bl_link #(
       init_pending_nxt = 1'b1;
     end
   end
+
+  // Until the PHY acknowledges, the request is dropped for a few cycles in every
+  // INIT_PERIOD so that a due ACK refresh can leave, because a peer whose data
+  // waits on a lost credit return never requests. A flit that starts in cycle t
+  // drives the PHY in t + 1 and t + 2, and the acknowledge follows a request by
+  // one cycle, so the request is low in the send cycle and the one after it.
+  assign lp_stay = state_r == LINK_LP && state_nxt == LINK_LP;
+  assign lp_quiet_nxt = lp_stay && (lp_quiet_r || (LP_EN && i_phy_lp_ack));
+  assign lp_window = !lp_quiet_nxt && timer_nxt < TIMER_WIDTH'(LP_SEND_CYCLES);
+  assign lp_send_nxt = lp_stay && lp_window;
+  assign lp_req_nxt = lp_stay && !lp_window && !lp_send_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -281,6 +308,8 @@ module bl_link #(
       enable_r <= 1'b0;
       lp_req_r <= 1'b0;
       lp_ack_r <= 1'b0;
+      lp_quiet_r <= 1'b0;
+      lp_send_r <= 1'b0;
       idle_count_r <= '0;
     end else begin
       state_r <= state_nxt;
@@ -297,8 +326,10 @@ module bl_link #(
       retrain_r <= retrain_nxt;
       resume_r <= resume_nxt;
       enable_r <= state_nxt == LINK_INIT || state_nxt == LINK_ACTIVE || state_nxt == LINK_LP;
-      lp_req_r <= state_nxt == LINK_LP && state_r == LINK_LP;
+      lp_req_r <= lp_req_nxt;
       lp_ack_r <= i_phy_lp_ack && LP_EN;
+      lp_quiet_r <= lp_quiet_nxt;
+      lp_send_r <= lp_send_nxt;
       idle_count_r <= idle_count_nxt;
     end
   end
@@ -388,14 +419,14 @@ module bl_link #(
   assign o_init_req = init_req_r;
   assign o_init_fresh = fresh_r;
   assign o_init_seen = seen_r;
-  assign o_state = state_r;
-  assign o_active = state_r == LINK_ACTIVE;
+  // LP is shown once the PHY has acknowledged, so the transmitter keeps its
+  // refresh timer running while the request waits
+  assign state_view = (state_r == LINK_LP && !lp_quiet_r) ? LINK_ACTIVE : state_r;
+  assign o_state = state_view;
+  assign o_active = state_view == LINK_ACTIVE;
   // the acknowledge gates the enables directly because it may stay high for a
-  // cycle or more after the request falls. the transmitter is off for all of
-  // LP, and the request waits for the second LP cycle, so a flit that started
-  // in the last ACTIVE cycle has left the output register before the
-  // acknowledge can rise.
-  assign o_tx_enable = enable_r && state_r != LINK_LP && !(LP_EN && i_phy_lp_ack);
+  // cycle after the request falls
+  assign o_tx_enable = enable_r && (state_r != LINK_LP || lp_send_r) && !(LP_EN && i_phy_lp_ack);
   assign o_rx_enable = enable_r && !(LP_EN && i_phy_lp_ack);
   assign o_flush = flush_r;
   assign o_resume = resume_r;
@@ -415,8 +446,8 @@ module bl_link #(
 
   a_init_req_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_init_req |-> (o_state == LINK_INIT || o_state == LINK_ACTIVE))
-  else $error("bl_link: INIT requested in state %s", o_state.name());
+    o_init_req |-> (state_r == LINK_INIT || state_r == LINK_ACTIVE))
+  else $error("bl_link: INIT requested in state %s", state_r.name());
 
   a_flush_fresh :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_flush |-> o_init_fresh && !o_active)
@@ -432,8 +463,14 @@ module bl_link #(
   else $error("bl_link: second INIT requested before the first was sent");
 
   a_lp_req_state :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phy_lp_req |-> o_state == LINK_LP)
-  else $error("bl_link: low-power request in state %s", o_state.name());
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phy_lp_req |-> state_r == LINK_LP)
+  else $error("bl_link: low-power request in state %s", state_r.name());
+
+  // a flit started while enabled drives the PHY in the next two cycles
+  a_lp_send_clear :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tx_enable |-> !o_phy_lp_req ##1 !o_phy_lp_req)
+  else $error("bl_link: transmitter enabled with a low-power request in reach");
 
   a_lp_built :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -447,7 +484,7 @@ module bl_link #(
 
   a_lp_no_start :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_state == LINK_LP |-> !o_tx_enable)
-  else $error("bl_link: transmitter enabled in LP");
+  else $error("bl_link: transmitter enabled after the low-power acknowledge");
 
   a_transition :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) past_valid_r && state_r != $past(
