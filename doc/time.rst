@@ -52,40 +52,64 @@ the frame time, and one flit is sent.
 Receiving
 ---------
 
-The 64-bit sums are split into 32-bit halves, with the carry or borrow of the
-low half registered and used by the high half one cycle later. No stage
-holds more than one 32-bit addition in series. ``m_in`` is the capture time
-minus the received stamp and ``m_out`` the received measurement. Stage 1 is
-the cycle in which ``i_time_valid`` is high, three cycles after the capture.
+A good TIME flit is worked through by one shared 32-bit adder over 19 steps,
+the low half of each 64-bit sum in one step and the high half, with the
+registered carry, in the next. The flit's measurement ``m_out``, its frame
+time, the high half of its stamp and the previous frame time are held in
+registers loaded in the cycle of ``i_time_valid``, because the message is
+valid only in that cycle. The capture time is read from ``i_time_capture``
+throughout, which ``bl_flit_rx`` holds until the next good TIME flit. A new
+flit restarts the steps at step 0, and the flit that was being worked on
+then updates only what it had finished. ``m_in`` is the capture time minus
+the received stamp, and ``lag`` is ``i_time`` minus the capture time in the
+cycle of ``i_time_valid`` (low 8 bits) plus 14.
 
-.. list-table:: Pipeline
+.. list-table:: Steps, 0 in the cycle of ``i_time_valid``
    :header-rows: 1
 
-   * - stage
-     - work
-   * - 1
-     - low halves of ``m_in``, of ``m_out + ASYM_CORRECTION``, of frame time
-       plus (``PULSE_OFFSET`` - 5) and of the frame time step since the last
-       flit
-   * - 2
-     - high halves of the above. ``m_in`` is stored as the own measurement.
-       Low halves of ``m_out + ASYM_CORRECTION - m_in`` and ``m_in + m_out``
-   * - 3
-     - high half of the difference, low half of the lead (the pulse target
-       before the offset, minus ``i_time``), drop check
-   * - 4
-     - ``o_time_offset`` and ``LINK_DELAY`` loaded when ``m_out`` was valid,
-       high half of the lead
-   * - 5, 6
-     - low and high halves of the lead minus ``o_time_offset``
-   * - 7
-     - countdown loaded
+   * - steps
+     - sum
+     - result
+   * - 0, 1
+     - stamp minus capture time, less one
+     - its complement is ``m_in``, stored as the own measurement
+   * - 2, 3
+     - ``m_out - m_in``
+     - accumulator
+   * - 4, 5
+     - plus ``ASYM_CORRECTION``
+     - shifted right by one into ``o_time_offset`` when ``m_out`` was valid
+   * - 6, 7
+     - frame time plus ``PULSE_OFFSET``
+     - accumulator
+   * - 8, 9
+     - minus ``o_time_offset``
+     - accumulator
+   * - 10, 11
+     - minus the capture time
+     - accumulator
+   * - 12, 13
+     - minus ``lag``
+     - the countdown value, loaded when it fits in 34 bits and an offset is
+       known
+   * - 14
+     - low halves of ``m_in + m_out``
+     - bits 32:1 into ``LINK_DELAY`` when ``m_out`` was valid
+   * - 15, 16
+     - frame time minus the previous frame time
+     - high half tested for zero
+   * - 17, 18
+     - low half minus ``FRAME_PERIOD``, then minus half of it
+     - the two carries give the drop check
 
-The lead is taken against ``i_time`` in stage 3 and the countdown runs from
-the cycle after stage 7, five cycles later, so 5 is taken off ``PULSE_OFFSET``
-in stage 1. Because TIME flits arrive at most every second cycle, each stage
-register is read only in the next cycle or the one after, and no stage needs a
-hold register.
+The accumulator, the own measurement, ``o_time_offset`` and ``LINK_DELAY``
+are each loaded through a clock gate. The own measurement is written whole in
+step 1, so a TIME flit sent in any cycle carries one consistent value.
+
+The countdown takes its value from the cycle after step 13, so a target
+``lag`` cycles after the capture time lands on a countdown of zero. Because
+``lag`` is measured rather than assumed, the pulse does not depend on the
+receiver's capture latency.
 
 Pulse generation
 ----------------
@@ -93,11 +117,12 @@ Pulse generation
 The pulse comes from a 34-bit signed countdown of the cycles left to the next
 target. Each cycle it falls by one, and when it is zero or negative it is
 advanced by ``FRAME_PERIOD - 1`` instead, which moves the target on by one
-period. The zero flag is registered from the next value, so the pulse is
-decoded from flops only. A pulse in the cycle after a pulse is suppressed,
-which can only happen when a new schedule lands one cycle after the old one. A
-countdown that is negative after loading (a target already passed) catches up
-by one period per cycle without pulsing.
+period. ``FRAME_PERIOD - 1`` is registered from the configuration. The zero
+flag is registered from the next value, so the pulse is decoded from flops
+only. A pulse in the cycle after a pulse is suppressed, which can only happen
+when a new schedule lands one cycle after the old one. A countdown that is
+negative after loading (a target already passed) catches up by one period
+per cycle without pulsing.
 
 A load replaces the countdown only when the 64-bit lead fits in 34 bits.
 Otherwise the running schedule continues, which keeps a stale frame time from
@@ -105,9 +130,10 @@ a long link outage from upsetting it. Nothing is pulsed before the first
 offset is known, which needs one TIME flit each way before the flit that
 carries a valid ``m_out``.
 
-The running schedule pulses every target up to the cycle before the load
-(capture + 9), and the new one from capture + 10, so a load that agrees with
-the running schedule neither repeats nor skips a pulse.
+With the receiver's capture lag of 3 cycles, the running schedule pulses
+every target up to the capture time plus 16 and the new one from the capture
+time plus 17, so a load that agrees with the running schedule neither repeats
+nor skips a pulse.
 
 Dropped flits
 -------------
@@ -119,3 +145,9 @@ TIME flit, and the link has stayed ACTIVE in between, ``o_time_dropped``
 pulses once. Several flits lost in a row therefore count as one. A far die
 that skips frame pulses, or runs with a longer frame period, is counted the
 same way.
+
+The drop check runs in the last steps, so a flit whose steps are cut short by
+the next good TIME flit is not checked itself, although its frame time is
+still the previous one for the next check. Far frame pulses are normally
+millions of cycles apart, and every flit is worked through in full when good
+TIME flits arrive at least 19 cycles apart.

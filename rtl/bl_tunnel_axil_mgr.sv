@@ -162,13 +162,20 @@ module bl_tunnel_axil_mgr #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (issue) begin
-      addr_r  <= head_req[REQ_ADDR_LSB+:ADDR_WIDTH];
-      prot_r  <= head_req[REQ_PROT_LSB+:3];
-      wdata_r <= head_req[REQ_DATA_LSB+:DATA_WIDTH];
-      wstrb_r <= head_req[REQ_STRB_LSB+:STRB_WIDTH];
-    end
+  logic issue_gclk;
+
+  bl_clock_gate u_issue_gate (
+      .i_clk    (i_clk),
+      .i_en     (issue),
+      .i_test_en(1'b0),
+      .o_gclk   (issue_gclk)
+  );
+
+  always_ff @(posedge issue_gclk) begin
+    addr_r  <= head_req[REQ_ADDR_LSB+:ADDR_WIDTH];
+    prot_r  <= head_req[REQ_PROT_LSB+:3];
+    wdata_r <= head_req[REQ_DATA_LSB+:DATA_WIDTH];
+    wstrb_r <= head_req[REQ_STRB_LSB+:STRB_WIDTH];
   end
 
   assign o_m_axil_awvalid = awvalid_r && i_rst_n;
@@ -266,9 +273,10 @@ module bl_tunnel_axil_mgr #(
       tag_r   <= head_req[REQ_TAG_LSB+:TAG_WIDTH];
     end
 
+    // a write response keeps whatever data it caught, the segment masks it
     always_ff @(posedge fill_gclk) begin
       resp_r <= (b_take && b_slot == INDEX_WIDTH'(i)) ? i_m_axil_bresp : i_m_axil_rresp;
-      data_r <= (b_take && b_slot == INDEX_WIDTH'(i)) ? '0 : i_m_axil_rdata;
+      data_r <= i_m_axil_rdata;
     end
 
     assign slot_write[i] = write_r;
@@ -311,7 +319,8 @@ module bl_tunnel_axil_mgr #(
     o_rsp_data[RSP_TAG_LSB+:TAG_WIDTH] = slot_tag[slot_head_index];
     o_rsp_data[RSP_CODE_LSB+:2] = slot_resp[slot_head_index];
     o_rsp_data[RSP_WRITE_BIT] = slot_write[slot_head_index];
-    o_rsp_data[RSP_DATA_LSB+:DATA_WIDTH] = slot_data[slot_head_index];
+    o_rsp_data[RSP_DATA_LSB+:DATA_WIDTH] =
+        slot_data[slot_head_index] & {DATA_WIDTH{!slot_write[slot_head_index]}};
   end
 
   assign o_rsp_len = slot_write[slot_head_index] ? WRITE_RSP_LEN : READ_RSP_LEN;

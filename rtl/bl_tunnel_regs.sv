@@ -285,14 +285,30 @@ module bl_tunnel_regs #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (setup) begin
-      prdata_r <= (i_apb_pwrite || !defined) ? '0 : rdata;
-    end
-    if (rate_start) begin
-      rate_channel_r <= channel;
-      rate_value_r   <= rate_merged;
-    end
+  logic setup_gclk;
+  logic rate_gclk;
+
+  bl_clock_gate u_setup_gate (
+      .i_clk    (i_clk),
+      .i_en     (setup),
+      .i_test_en(1'b0),
+      .o_gclk   (setup_gclk)
+  );
+
+  bl_clock_gate u_rate_gate (
+      .i_clk    (i_clk),
+      .i_en     (rate_start),
+      .i_test_en(1'b0),
+      .o_gclk   (rate_gclk)
+  );
+
+  always_ff @(posedge setup_gclk) begin
+    prdata_r <= (i_apb_pwrite || !defined) ? '0 : rdata;
+  end
+
+  always_ff @(posedge rate_gclk) begin
+    rate_channel_r <= channel;
+    rate_value_r   <= rate_merged;
   end
 
   // writes take effect when the access completes

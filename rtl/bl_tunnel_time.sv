@@ -1,6 +1,4 @@
-module bl_tunnel_time #(
-    parameter int unsigned REMAIN_WIDTH = 34
-) (
+module bl_tunnel_time (
     input logic i_clk,
     input logic i_rst_n,
 
@@ -27,21 +25,65 @@ module bl_tunnel_time #(
   import bl_pkg::*;
 
   localparam int unsigned HALF = TIME_WIDTH / 2;
+  localparam int unsigned REMAIN_WIDTH = 34;
+  localparam int unsigned STEP_WIDTH = 5;
+  localparam int unsigned LAG_WIDTH = 8;
 
-  // The countdown is loaded five cycles after the local time is sampled in stage 3, so the
-  // pulse offset is reduced by five to land the pulse on its target cycle.
-  localparam logic [HALF:0] LOAD_DELAY = (HALF + 1)'(5);
+  // steps of the shared adder, counted from the cycle of i_time_valid
+  typedef enum logic [STEP_WIDTH-1:0] {
+    STEP_MEASURE_LO = 5'd0,
+    STEP_MEASURE_HI = 5'd1,
+    STEP_SPLIT_LO   = 5'd2,
+    STEP_SPLIT_HI   = 5'd3,
+    STEP_OFFSET_LO  = 5'd4,
+    STEP_OFFSET_HI  = 5'd5,
+    STEP_TARGET_LO  = 5'd6,
+    STEP_TARGET_HI  = 5'd7,
+    STEP_LOCAL_LO   = 5'd8,
+    STEP_LOCAL_HI   = 5'd9,
+    STEP_LEAD_LO    = 5'd10,
+    STEP_LEAD_HI    = 5'd11,
+    STEP_REMAIN_LO  = 5'd12,
+    STEP_REMAIN_HI  = 5'd13,
+    STEP_DELAY      = 5'd14,
+    STEP_GAP_LO     = 5'd15,
+    STEP_GAP_HI     = 5'd16,
+    STEP_PERIOD     = 5'd17,
+    STEP_HALF       = 5'd18
+  } step_e;
 
-  // configuration, registered once
-  logic [HALF:0] pulse_offset_r;
-  logic [HALF:0] drop_limit_r;
-  logic [REMAIN_WIDTH-1:0] period_step_r;
+  // The countdown holds its first value from the cycle after STEP_REMAIN_HI, so
+  // that many cycles plus the receiver's capture lag are taken off the target.
+  localparam logic [LAG_WIDTH-1:0] LOAD_STEPS = LAG_WIDTH'(STEP_REMAIN_HI) + 1'b1;
 
-  always_ff @(posedge i_clk) begin
-    pulse_offset_r <= {i_pulse_offset[HALF-1], i_pulse_offset} - LOAD_DELAY;
-    drop_limit_r   <= {1'b0, i_frame_period} + {2'b0, i_frame_period[HALF-1:1]};
-    period_step_r  <= REMAIN_WIDTH'(i_frame_period) - 1'b1;
-  end
+  // operand sources
+  typedef enum logic [2:0] {
+    X_STAMP_LO,
+    X_STAMP_HI,
+    X_MEASURE_LO,
+    X_MEASURE_HI,
+    X_FRAME_LO,
+    X_FRAME_HI,
+    X_ACC_LO,
+    X_ACC_HI
+  } x_source_e;
+
+  typedef enum logic [3:0] {
+    Y_OWN_LO,
+    Y_OWN_HI,
+    Y_ASYM,
+    Y_PULSE,
+    Y_OFFSET_LO,
+    Y_OFFSET_HI,
+    Y_CAPTURE_LO,
+    Y_CAPTURE_HI,
+    Y_LAG,
+    Y_EXTEND,
+    Y_PREVIOUS_LO,
+    Y_PREVIOUS_HI,
+    Y_PERIOD,
+    Y_PERIOD_HALF
+  } y_source_e;
 
   // request after every local frame pulse
   logic req_r;
@@ -59,10 +101,17 @@ module bl_tunnel_time #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (i_frame_pulse) begin
-      frame_time_r <= i_time;
-    end
+  logic frame_gclk;
+
+  bl_clock_gate u_frame_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_frame_pulse),
+      .i_test_en(1'b0),
+      .o_gclk   (frame_gclk)
+  );
+
+  always_ff @(posedge frame_gclk) begin
+    frame_time_r <= i_time;
   end
 
   assign o_time_req = req_r;
@@ -71,63 +120,41 @@ module bl_tunnel_time #(
   assign o_time_msg.tx_stamp = '0;
   assign o_time_msg.frame_time = frame_time_r;
 
-  // stage valids
-  logic [4:0] stage_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      stage_r <= '0;
-    end else begin
-      stage_r <= {stage_r[3:0], i_time_valid};
-    end
-  end
-
-  // stage 1: low halves
-  logic [HALF:0] in_lo_r;
-  logic [HALF:0] out_lo_r;
-  logic [HALF:0] frame_lo_r;
-  logic [HALF:0] gap_lo_r;
-  logic [HALF-1:0] capture_hi_r;
+  // received fields, held while the steps run. The capture time is read from
+  // the port, which holds it until the next good TIME flit.
+  logic in_gclk;
   logic [HALF-1:0] stamp_hi_r;
-  logic [HALF-1:0] measure_lo_r;
-  logic [HALF-1:0] measure_hi_r;
-  logic [HALF-1:0] frame_hi_r;
-  logic [HALF-1:0] last_frame_lo_r;
-  logic [HALF-1:0] last_frame_hi_r;
-  logic [HALF-1:0] gap_from_hi_r;
-  logic asym_sign_r;
-  logic pulse_sign_r;
-  logic out_valid_r;
+  logic [TIME_WIDTH-1:0] far_measure_r;
+  logic far_valid_r;
+  logic [TIME_WIDTH-1:0] frame_r;
+  logic [TIME_WIDTH-1:0] previous_r;
+  logic [LAG_WIDTH-1:0] lag_r;
   logic gap_check_r;
   logic track_r;
 
-  always_ff @(posedge i_clk) begin
-    if (i_time_valid) begin
-      in_lo_r <= {1'b0, i_time_capture[HALF-1:0]} - {1'b0, i_time_rx_msg.tx_stamp[HALF-1:0]};
-      out_lo_r <= {1'b0, i_time_rx_msg.measure[HALF-1:0]} + {1'b0, i_asym_correction};
-      frame_lo_r <= {1'b0, i_time_rx_msg.frame_time[HALF-1:0]} + {1'b0, pulse_offset_r[HALF-1:0]};
-      gap_lo_r <= {1'b0, i_time_rx_msg.frame_time[HALF-1:0]} - {1'b0, last_frame_lo_r};
-      capture_hi_r <= i_time_capture[TIME_WIDTH-1:HALF];
-      stamp_hi_r <= i_time_rx_msg.tx_stamp[TIME_WIDTH-1:HALF];
-      measure_lo_r <= i_time_rx_msg.measure[HALF-1:0];
-      measure_hi_r <= i_time_rx_msg.measure[TIME_WIDTH-1:HALF];
-      frame_hi_r <= i_time_rx_msg.frame_time[TIME_WIDTH-1:HALF];
-      last_frame_lo_r <= i_time_rx_msg.frame_time[HALF-1:0];
-      last_frame_hi_r <= i_time_rx_msg.frame_time[TIME_WIDTH-1:HALF];
-      gap_from_hi_r <= last_frame_hi_r;
-      asym_sign_r <= i_asym_correction[HALF-1];
-      pulse_sign_r <= pulse_offset_r[HALF];
-    end
+  bl_clock_gate u_in_gate (
+      .i_clk    (i_clk),
+      .i_en     (i_time_valid),
+      .i_test_en(1'b0),
+      .o_gclk   (in_gclk)
+  );
+
+  always_ff @(posedge in_gclk) begin
+    stamp_hi_r <= i_time_rx_msg.tx_stamp[TIME_WIDTH-1:HALF];
+    far_measure_r <= i_time_rx_msg.measure;
+    frame_r <= i_time_rx_msg.frame_time;
+    previous_r <= frame_r;
+    lag_r <= i_time[LAG_WIDTH-1:0] - i_time_capture[LAG_WIDTH-1:0] + LOAD_STEPS;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      out_valid_r <= 1'b0;
+      far_valid_r <= 1'b0;
       gap_check_r <= 1'b0;
       track_r <= 1'b0;
     end else begin
       if (i_time_valid) begin
-        out_valid_r <= i_time_rx_msg.measure_valid;
+        far_valid_r <= i_time_rx_msg.measure_valid;
         gap_check_r <= track_r && i_link_active;
       end
       if (!i_link_active) begin
@@ -138,131 +165,317 @@ module bl_tunnel_time #(
     end
   end
 
-  // stage 2: own measurement, high halves of the inputs
-  logic [HALF-1:0] in_hi;
-  logic [HALF-1:0] in_hi_r;
-  logic [HALF-1:0] out_hi_r;
-  logic [HALF-1:0] frame_hi_sum_r;
-  logic [HALF-1:0] gap_hi_r;
-  logic [  HALF:0] diff_lo_r;
-  logic [  HALF:0] sum_lo_r;
+  // step sequence, restarted by every good TIME flit
+  logic  busy_r;
+  step_e step_r;
+  step_e step;
 
-  assign in_hi = capture_hi_r - stamp_hi_r - HALF'(in_lo_r[HALF]);
+  assign step = i_time_valid ? STEP_MEASURE_LO : step_r;
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[0]) begin
-      in_hi_r <= in_hi;
-      out_hi_r <= measure_hi_r + {HALF{asym_sign_r}} + HALF'(out_lo_r[HALF]);
-      frame_hi_sum_r <= frame_hi_r + {HALF{pulse_sign_r}} + HALF'(frame_lo_r[HALF]);
-      gap_hi_r <= frame_hi_r - gap_from_hi_r - HALF'(gap_lo_r[HALF]);
-      diff_lo_r <= {1'b0, out_lo_r[HALF-1:0]} - {1'b0, in_lo_r[HALF-1:0]};
-      sum_lo_r <= {1'b0, measure_lo_r} + {1'b0, in_lo_r[HALF-1:0]};
-      measure_r <= {in_hi, in_lo_r[HALF-1:0]};
+    if (!i_rst_n) begin
+      busy_r <= 1'b0;
+      step_r <= STEP_MEASURE_LO;
+    end else if (i_time_valid || busy_r) begin
+      busy_r <= step != STEP_HALF;
+      step_r <= step == STEP_HALF ? STEP_MEASURE_LO : step_e'(step + 1'b1);
     end
+  end
+
+  // step table
+  logic carry_r;
+  x_source_e x_source;
+  y_source_e y_source;
+  logic subtract;
+  logic carry_in;
+  logic high;
+
+  always_comb begin
+    x_source = X_ACC_LO;
+    y_source = Y_EXTEND;
+    subtract = 1'b1;
+    high = 1'b0;
+    unique case (step)
+      STEP_MEASURE_LO: begin
+        x_source = X_STAMP_LO;
+        y_source = Y_CAPTURE_LO;
+      end
+      STEP_MEASURE_HI: begin
+        x_source = X_STAMP_HI;
+        y_source = Y_CAPTURE_HI;
+        high = 1'b1;
+      end
+      STEP_SPLIT_LO: begin
+        x_source = X_MEASURE_LO;
+        y_source = Y_OWN_LO;
+      end
+      STEP_SPLIT_HI: begin
+        x_source = X_MEASURE_HI;
+        y_source = Y_OWN_HI;
+        high = 1'b1;
+      end
+      STEP_OFFSET_LO: begin
+        y_source = Y_ASYM;
+        subtract = 1'b0;
+      end
+      STEP_OFFSET_HI: begin
+        x_source = X_ACC_HI;
+        subtract = 1'b0;
+        high = 1'b1;
+      end
+      STEP_TARGET_LO: begin
+        x_source = X_FRAME_LO;
+        y_source = Y_PULSE;
+        subtract = 1'b0;
+      end
+      STEP_TARGET_HI: begin
+        x_source = X_FRAME_HI;
+        subtract = 1'b0;
+        high = 1'b1;
+      end
+      STEP_LOCAL_LO: begin
+        y_source = Y_OFFSET_LO;
+      end
+      STEP_LOCAL_HI: begin
+        x_source = X_ACC_HI;
+        y_source = Y_OFFSET_HI;
+        high = 1'b1;
+      end
+      STEP_LEAD_LO: begin
+        y_source = Y_CAPTURE_LO;
+      end
+      STEP_LEAD_HI: begin
+        x_source = X_ACC_HI;
+        y_source = Y_CAPTURE_HI;
+        high = 1'b1;
+      end
+      STEP_REMAIN_LO: begin
+        y_source = Y_LAG;
+      end
+      STEP_REMAIN_HI: begin
+        x_source = X_ACC_HI;
+        high = 1'b1;
+      end
+      STEP_DELAY: begin
+        x_source = X_MEASURE_LO;
+        y_source = Y_OWN_LO;
+        subtract = 1'b0;
+      end
+      STEP_GAP_LO: begin
+        x_source = X_FRAME_LO;
+        y_source = Y_PREVIOUS_LO;
+      end
+      STEP_GAP_HI: begin
+        x_source = X_FRAME_HI;
+        y_source = Y_PREVIOUS_HI;
+        high = 1'b1;
+      end
+      STEP_PERIOD: begin
+        y_source = Y_PERIOD;
+      end
+      STEP_HALF: begin
+        y_source = Y_PERIOD_HALF;
+      end
+      default: begin
+      end
+    endcase
+  end
+
+  // The stamp minus the capture is taken without the carry in, which gives the
+  // complement of the measurement. The half-period step also keeps its borrow,
+  // so it tests for strictly greater.
+  assign carry_in = high ? carry_r : subtract && step != STEP_MEASURE_LO && step != STEP_HALF;
+
+  // operands
+  logic [7:0][HALF-1:0] x_leaf;
+  logic [13:0][HALF-1:0] y_leaf;
+  logic [HALF-1:0] acc_lo_r;
+  logic [HALF-1:0] acc_hi_r;
+  logic extend_sign;
+  logic [HALF-1:0] x;
+  logic [HALF-1:0] y;
+  logic [HALF:0] sum;
+
+  always_comb begin
+    unique case (step)
+      STEP_OFFSET_HI: extend_sign = i_asym_correction[HALF-1];
+      STEP_TARGET_HI: extend_sign = i_pulse_offset[HALF-1];
+      default: extend_sign = 1'b0;
+    endcase
+  end
+
+  always_comb begin
+    x_leaf[X_STAMP_LO] = i_time_rx_msg.tx_stamp[HALF-1:0];
+    x_leaf[X_STAMP_HI] = stamp_hi_r;
+    x_leaf[X_MEASURE_LO] = far_measure_r[HALF-1:0];
+    x_leaf[X_MEASURE_HI] = far_measure_r[TIME_WIDTH-1:HALF];
+    x_leaf[X_FRAME_LO] = frame_r[HALF-1:0];
+    x_leaf[X_FRAME_HI] = frame_r[TIME_WIDTH-1:HALF];
+    x_leaf[X_ACC_LO] = acc_lo_r;
+    x_leaf[X_ACC_HI] = acc_hi_r;
+
+    y_leaf[Y_OWN_LO] = measure_r[HALF-1:0];
+    y_leaf[Y_OWN_HI] = measure_r[TIME_WIDTH-1:HALF];
+    y_leaf[Y_ASYM] = i_asym_correction;
+    y_leaf[Y_PULSE] = i_pulse_offset;
+    y_leaf[Y_OFFSET_LO] = o_time_offset[HALF-1:0];
+    y_leaf[Y_OFFSET_HI] = o_time_offset[TIME_WIDTH-1:HALF];
+    y_leaf[Y_CAPTURE_LO] = i_time_capture[HALF-1:0];
+    y_leaf[Y_CAPTURE_HI] = i_time_capture[TIME_WIDTH-1:HALF];
+    y_leaf[Y_LAG] = HALF'(lag_r);
+    y_leaf[Y_EXTEND] = {HALF{extend_sign}};
+    y_leaf[Y_PREVIOUS_LO] = previous_r[HALF-1:0];
+    y_leaf[Y_PREVIOUS_HI] = previous_r[TIME_WIDTH-1:HALF];
+    y_leaf[Y_PERIOD] = i_frame_period;
+    y_leaf[Y_PERIOD_HALF] = {1'b0, i_frame_period[HALF-1:1]};
+  end
+
+  assign x   = x_leaf[x_source];
+  assign y   = y_leaf[y_source] ^ {HALF{subtract}};
+  assign sum = {1'b0, x} + {1'b0, y} + (HALF + 1)'(carry_in);
+
+  always_ff @(posedge i_clk) begin
+    carry_r <= sum[HALF];
+  end
+
+  // accumulator halves
+  logic acc_lo_load;
+  logic acc_hi_load;
+  logic acc_lo_gclk;
+  logic acc_hi_gclk;
+
+  assign acc_lo_load = (i_time_valid || busy_r) && !high && step != STEP_DELAY && step != STEP_HALF;
+  assign acc_hi_load = (i_time_valid || busy_r)
+      && (step == STEP_SPLIT_HI || step == STEP_TARGET_HI || step == STEP_LOCAL_HI
+          || step == STEP_LEAD_HI);
+
+  bl_clock_gate u_acc_lo_gate (
+      .i_clk    (i_clk),
+      .i_en     (acc_lo_load),
+      .i_test_en(1'b0),
+      .o_gclk   (acc_lo_gclk)
+  );
+
+  bl_clock_gate u_acc_hi_gate (
+      .i_clk    (i_clk),
+      .i_en     (acc_hi_load),
+      .i_test_en(1'b0),
+      .o_gclk   (acc_hi_gclk)
+  );
+
+  always_ff @(posedge acc_lo_gclk) begin
+    acc_lo_r <= sum[HALF-1:0];
+  end
+
+  always_ff @(posedge acc_hi_gclk) begin
+    acc_hi_r <= sum[HALF-1:0];
+  end
+
+  // results
+  logic measure_load;
+  logic offset_load;
+  logic delay_load;
+  logic measure_gclk;
+  logic offset_gclk;
+  logic delay_gclk;
+  logic offset_valid_r;
+
+  assign measure_load = busy_r && step == STEP_MEASURE_HI;
+  assign offset_load  = busy_r && step == STEP_OFFSET_HI && far_valid_r;
+  assign delay_load   = busy_r && step == STEP_DELAY && far_valid_r;
+
+  bl_clock_gate u_measure_gate (
+      .i_clk    (i_clk),
+      .i_en     (measure_load),
+      .i_test_en(1'b0),
+      .o_gclk   (measure_gclk)
+  );
+
+  bl_clock_gate u_offset_gate (
+      .i_clk    (i_clk),
+      .i_en     (!i_rst_n || offset_load),
+      .i_test_en(1'b0),
+      .o_gclk   (offset_gclk)
+  );
+
+  bl_clock_gate u_delay_gate (
+      .i_clk    (i_clk),
+      .i_en     (!i_rst_n || delay_load),
+      .i_test_en(1'b0),
+      .o_gclk   (delay_gclk)
+  );
+
+  always_ff @(posedge measure_gclk) begin
+    measure_r <= ~{sum[HALF-1:0], acc_lo_r};
+  end
+
+  // offset and delay read zero until the first result
+  always_ff @(posedge offset_gclk) begin
+    o_time_offset <= i_rst_n ? {sum[HALF-1], sum[HALF-1:0], acc_lo_r[HALF-1:1]} : '0;
+  end
+
+  always_ff @(posedge delay_gclk) begin
+    o_link_delay <= i_rst_n ? {far_measure_r[HALF] ^ measure_r[HALF] ^ sum[HALF], sum[HALF-1:1]} : '0;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       measure_valid_r <= 1'b0;
-    end else if (stage_r[0]) begin
-      measure_valid_r <= 1'b1;
+      offset_valid_r  <= 1'b0;
+    end else begin
+      if (measure_load) begin
+        measure_valid_r <= 1'b1;
+      end
+      if (offset_load) begin
+        offset_valid_r <= 1'b1;
+      end
     end
   end
 
-  // stage 3: high half of the difference, low half of the lead
-  logic [HALF-1:0] diff_hi_r;
-  logic sum_bit_r;
-  logic [HALF:0] lead_lo_r;
-  logic [HALF-1:0] time_hi_r;
+  // A jump of the frame time by more than 1.5 periods while the link stayed up
+  // means one or more TIME flits were lost. It counts once, however many.
+  logic gap_small_r;
 
   always_ff @(posedge i_clk) begin
-    if (stage_r[1]) begin
-      diff_hi_r <= out_hi_r - in_hi_r - HALF'(diff_lo_r[HALF]);
-      sum_bit_r <= measure_hi_r[0] ^ in_hi_r[0] ^ sum_lo_r[HALF];
-      lead_lo_r <= {1'b0, frame_lo_r[HALF-1:0]} - {1'b0, i_time[HALF-1:0]};
-      time_hi_r <= i_time[TIME_WIDTH-1:HALF];
+    if (busy_r && step == STEP_GAP_HI) begin
+      gap_small_r <= sum[HALF-1:0] == '0;
     end
   end
 
-  // A jump of the frame time by more than 1.5 periods while the link stayed up means one or
-  // more TIME flits were lost on the way. It counts once, however many were lost.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       o_time_dropped <= 1'b0;
     end else begin
-      o_time_dropped <= stage_r[1] && gap_check_r
-          && (gap_hi_r != '0 || {1'b0, gap_lo_r[HALF-1:0]} > drop_limit_r);
-    end
-  end
-
-  // stage 4: offset, link delay and high half of the lead
-  logic offset_valid_r;
-  logic [HALF-1:0] lead_hi_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      offset_valid_r <= 1'b0;
-      o_time_offset  <= '0;
-      o_link_delay   <= '0;
-    end else if (stage_r[2] && out_valid_r) begin
-      offset_valid_r <= 1'b1;
-      o_time_offset  <= {diff_hi_r[HALF-1], diff_hi_r, diff_lo_r[HALF-1:1]};
-      o_link_delay   <= {sum_bit_r, sum_lo_r[HALF-1:1]};
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (stage_r[2]) begin
-      lead_hi_r <= frame_hi_sum_r - time_hi_r - HALF'(lead_lo_r[HALF]);
-    end
-  end
-
-  // stages 5 and 6: cycles left to the pulse
-  logic [HALF:0] part_lo_r;
-  logic [HALF-1:0] part_hi_r;
-  logic [HALF-1:0] remain_lo_r;
-  logic [HALF-1:0] remain_hi_r;
-  logic load_r;
-
-  always_ff @(posedge i_clk) begin
-    if (stage_r[3]) begin
-      part_lo_r <= {1'b0, lead_lo_r[HALF-1:0]} - {1'b0, o_time_offset[HALF-1:0]};
-      part_hi_r <= lead_hi_r - o_time_offset[TIME_WIDTH-1:HALF];
-    end
-    if (stage_r[4]) begin
-      remain_lo_r <= part_lo_r[HALF-1:0];
-      remain_hi_r <= part_hi_r - HALF'(part_lo_r[HALF]);
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      load_r <= 1'b0;
-    end else begin
-      load_r <= stage_r[4] && offset_valid_r;
+      o_time_dropped <= busy_r && step == STEP_HALF && gap_check_r && gap_small_r && carry_r
+          && sum[HALF];
     end
   end
 
   // a schedule too far away to count down is ignored, and the previous one runs on
-  logic [TIME_WIDTH-1:0] remain_full;
-  logic remain_fits;
+  logic load;
+  logic [REMAIN_WIDTH-1:0] remain_full;
 
-  assign remain_full = {remain_hi_r, remain_lo_r};
-  assign remain_fits = remain_full[TIME_WIDTH-1:REMAIN_WIDTH-1] == '0
-      || remain_full[TIME_WIDTH-1:REMAIN_WIDTH-1] == '1;
+  assign remain_full = {sum[REMAIN_WIDTH-HALF-1:0], acc_lo_r};
+  assign load = busy_r && step == STEP_REMAIN_HI && offset_valid_r
+      && (sum[HALF-1:REMAIN_WIDTH-HALF-1] == '0 || sum[HALF-1:REMAIN_WIDTH-HALF-1] == '1);
 
   // countdown, moved on by one period when due or past
+  logic [HALF-1:0] period_step_r;
   logic armed_r;
   logic [REMAIN_WIDTH-1:0] remain_r;
   logic due_r;
   logic pulse_r;
   logic [REMAIN_WIDTH-1:0] remain_nxt;
 
+  always_ff @(posedge i_clk) begin
+    period_step_r <= i_frame_period - 1'b1;
+  end
+
   always_comb begin
-    if (load_r && remain_fits) begin
-      remain_nxt = remain_full[REMAIN_WIDTH-1:0];
+    if (load) begin
+      remain_nxt = remain_full;
     end else if (due_r || remain_r[REMAIN_WIDTH-1]) begin
-      remain_nxt = remain_r + period_step_r;
+      remain_nxt = remain_r + REMAIN_WIDTH'(period_step_r);
     end else begin
       remain_nxt = remain_r - 1'b1;
     end
@@ -276,7 +489,7 @@ module bl_tunnel_time #(
       pulse_r <= 1'b0;
     end else begin
       pulse_r <= o_remote_frame_pulse;
-      if (load_r && remain_fits) begin
+      if (load) begin
         armed_r <= 1'b1;
       end
       remain_r <= remain_nxt;
@@ -284,11 +497,19 @@ module bl_tunnel_time #(
     end
   end
 
-  // A new schedule one cycle later than the old one would pulse twice in a row, so the second
-  // pulse is suppressed. It is within a cycle of the first.
+  // A new schedule one cycle later than the old one would pulse twice in a row, so
+  // the second pulse is suppressed. It is within a cycle of the first.
   assign o_remote_frame_pulse = armed_r && due_r && !pulse_r;
 
 `ifndef SYNTHESIS
+  logic [TIME_WIDTH-1:0] check_capture_r;
+
+  always_ff @(posedge i_clk) begin
+    if (i_time_valid) begin
+      check_capture_r <= i_time_capture;
+    end
+  end
+
   a_req_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_time_req && !i_time_sent |=> o_time_req)
@@ -297,6 +518,11 @@ module bl_tunnel_time #(
   a_sent_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_time_sent |-> o_time_req)
   else $error("bl_tunnel_time: TIME flit sent without a request");
+
+  a_capture_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    busy_r && !i_time_valid |-> i_time_capture == check_capture_r)
+  else $error("bl_tunnel_time: capture time changed while its flit is processed");
 
   a_due_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) due_r == (remain_r == '0))
