@@ -446,8 +446,8 @@ module bl_tunnel_time (
     if (!i_rst_n) begin
       o_time_dropped <= 1'b0;
     end else begin
-      o_time_dropped <= busy_r && step == STEP_HALF && gap_check_r && gap_small_r && carry_r
-          && sum[HALF];
+      o_time_dropped <= busy_r && step == STEP_HALF && gap_check_r
+          && (!gap_small_r || (carry_r && sum[HALF]));
     end
   end
 
