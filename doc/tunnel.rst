@@ -19,7 +19,8 @@ outputs and the tunnel credits are held at zero.
 Subordinate side
 ----------------
 
-AW, W and AR each have a one-entry holding register. A table of four entries
+AW, W and AR each have a one-entry holding register behind its own clock
+gate. A table of four entries
 (``TUNNEL_OUTSTANDING``) holds the queued accesses, and an entry is reserved
 as soon as an address is accepted, so a held address can always be queued.
 One access is queued per cycle. A read held with no write address ahead of it
@@ -28,7 +29,10 @@ both held. A read that arrives while a write address is held, or together
 with one, is marked as behind that write and waits until it is queued.
 
 The table is a ring with four pointers, which always keep the order head,
-match, send, tail:
+match, send, tail. Match, send and tail are 8-bit counts of queued accesses,
+so each of them is also the tag of the entry it points to and no tag is
+stored per entry. The tail count is the tag counter. Because the pointers are
+never more than four apart, they are compared on their low three bits.
 
 .. list-table::
    :header-rows: 1
@@ -44,11 +48,14 @@ match, send, tail:
    * - tail
      - free
 
-Each entry holds the tag, the write bit, AxPROT, WSTRB, the address, one data
-word and a response code. The data word holds WDATA for a write and is
+Each entry holds the write bit, AxPROT, WSTRB, the address, one data word and
+a response code. The data word holds WDATA for a write and is
 cleared for a read. The response code is preset to SLVERR when the access is
 queued. A matching response overwrites both the code and the data word, which
-is harmless for a write because its data has already been sent. A timeout or
+is harmless for a write because its data has already been sent. Nothing is
+queued in a cycle in which a response completes an access, so every entry
+loads its data word and code from one shared source, and the access waits
+one cycle. A timeout or
 a peer loss therefore only has to move the match pointer.
 
 The request fields of each entry, and its data word with the response code,
@@ -61,8 +68,8 @@ The entry at send is offered to ``bl_sched`` on ``o_tun_req_*`` and
 pointers and the peer's tunnel option only, and it may fall without a pop
 when that request is withdrawn.
 
-A received response is compared in the cycle it arrives, against the tag and
-write bit of the entry at match, and only while match is behind send. Every
+A received response is compared in the cycle it arrives, against the match
+count and the write bit of the entry at match, and only while match is behind send. Every
 entry has a 16-bit down counter loaded with ``cfg.tunnel_timeout`` when the
 access is queued, and only the counter of the entry at match is checked. When
 it is zero the access ends. If that entry was not sent, send moves on with
@@ -71,7 +78,8 @@ expiry in the same cycle, and a pop in the expiry cycle makes the request
 count as sent.
 
 The entry at head is moved into the B or R output register when that
-register is empty or being taken, so B and R are both registered. A response
+register is empty or being taken, so B and R are both registered. Both
+output registers are clock-gated. A response
 that arrives at an idle table reaches BVALID or RVALID two cycles later.
 
 ``i_flush`` moves match and send to tail, which ends every queued access with
@@ -83,8 +91,9 @@ Manager side
 ------------
 
 Request segments enter a four-entry receive queue (``TUNNEL_FIFO_DEPTH``). The
-head request is moved into the issue registers when the previous access has
-completed its last address or data handshake and a response slot is free.
+head request is moved into the clock-gated issue registers when the previous
+access has completed its last address or data handshake and a response slot
+is free.
 The issue registers drive AW and W together for a write, or AR for a read,
 from one shared address register. The request class credit count advances at
 that move.
@@ -95,8 +104,10 @@ queue, and that of each read into a read order queue. A B response fills the
 slot at the head of the write order queue and an R response the slot at the
 head of the read order queue, so reads and writes may complete at the far
 subordinate in any order between them. Because a slot is reserved before the
-access is issued, BREADY and RREADY are held high. The head slot is offered
-to ``bl_sched`` on ``o_tun_rsp_*`` once it is filled.
+access is issued, BREADY and RREADY are held high. A slot takes RDATA with
+every response, and the data field of a write response is forced to zero on
+``o_tun_rsp_data``. The head slot is offered to ``bl_sched`` on
+``o_tun_rsp_*`` once it is filled.
 
 ``i_flush`` empties the receive queue, clears the request credit count and
 marks every slot as discarded. An access held in the issue registers still
@@ -112,7 +123,7 @@ Timing
    * - path
      - cycles
    * - last of AW and W (or AR) accepted to ``o_tun_req_valid``
-     - 2
+     - 2, or 3 when a response completes an access in the queueing cycle
    * - response segment received to BVALID or RVALID, idle table
      - 2
    * - request segment received to AWVALID or ARVALID, idle port
@@ -138,10 +149,9 @@ Assertions
      - at most four accesses are reserved or queued, and the four pointers
        keep their order
    * - ``bl_tunnel_axil_sub``
-     - no access is queued into a full table and no request is popped
-       while none is offered
-   * - ``bl_tunnel_axil_sub``
-     - accesses end on B and R in tag order, one tag after another
+     - no access is queued into a full table, or in a cycle in which a
+       response completes one, and no request is popped while none is
+       offered
    * - ``bl_tunnel_axil_mgr``
      - AWVALID, WVALID and ARVALID with their payloads stay stable until
        taken

@@ -348,11 +348,22 @@ module bl_link #(
   logic local_gclk;
   logic peer_gclk;
 
+  // pairwise sums, one bit wider at each level
+  logic [MAX_CHANNELS/2-1:0][RESERVE_WIDTH:0] sum_pair;
+  logic [MAX_CHANNELS/4-1:0][RESERVE_WIDTH+1:0] sum_quad;
+  logic [MAX_CHANNELS/8-1:0][RESERVE_WIDTH+2:0] sum_oct;
+
   always_comb begin
-    reserve_sum = '0;
-    for (int ch = 0; ch < MAX_CHANNELS; ch++) begin
-      reserve_sum = reserve_sum + POOL_WIDTH'(i_cfg_reserve[ch]);
+    for (int i = 0; i < MAX_CHANNELS / 2; i++) begin
+      sum_pair[i] = {1'b0, i_cfg_reserve[2*i]} + {1'b0, i_cfg_reserve[2*i+1]};
     end
+    for (int i = 0; i < MAX_CHANNELS / 4; i++) begin
+      sum_quad[i] = {1'b0, sum_pair[2*i]} + {1'b0, sum_pair[2*i+1]};
+    end
+    for (int i = 0; i < MAX_CHANNELS / 8; i++) begin
+      sum_oct[i] = {1'b0, sum_quad[2*i]} + {1'b0, sum_quad[2*i+1]};
+    end
+    reserve_sum = POOL_WIDTH'(sum_oct[0]) + POOL_WIDTH'(sum_oct[1]);
   end
 
   bl_clock_gate u_local_gate (

@@ -82,15 +82,21 @@ module bl_tunnel_axil_sub #(
   logic [ADDR_WIDTH-1:0] ar_addr_r;
   logic [2:0] ar_prot_r;
 
-  // access table pointers, head <= match <= send <= tail
+  // Access table pointers, head <= match <= send <= tail. Match, send and tail
+  // count every queued access in full, so they are also the tags of their
+  // entries. Pointers are never more than OUTSTANDING apart, so they are
+  // compared on their low bits only.
   logic [POINTER_WIDTH-1:0] head_r;
-  logic [POINTER_WIDTH-1:0] match_r;
-  logic [POINTER_WIDTH-1:0] send_r;
-  logic [POINTER_WIDTH-1:0] tail_r;
+  logic [TAG_WIDTH-1:0] match_r;
+  logic [TAG_WIDTH-1:0] send_r;
+  logic [TAG_WIDTH-1:0] tail_r;
   logic [POINTER_WIDTH-1:0] head_nxt;
-  logic [POINTER_WIDTH-1:0] match_nxt;
-  logic [POINTER_WIDTH-1:0] send_nxt;
-  logic [POINTER_WIDTH-1:0] tail_nxt;
+  logic [TAG_WIDTH-1:0] match_nxt;
+  logic [TAG_WIDTH-1:0] send_nxt;
+  logic [TAG_WIDTH-1:0] tail_nxt;
+  logic [POINTER_WIDTH-1:0] match_low;
+  logic [POINTER_WIDTH-1:0] send_low;
+  logic [POINTER_WIDTH-1:0] tail_low;
   logic [INDEX_WIDTH-1:0] head_index;
   logic [INDEX_WIDTH-1:0] match_index;
   logic [INDEX_WIDTH-1:0] send_index;
@@ -98,7 +104,6 @@ module bl_tunnel_axil_sub #(
 
   // access table entries
   logic [OUTSTANDING-1:0] entry_write;
-  logic [OUTSTANDING-1:0][TAG_WIDTH-1:0] entry_tag;
   logic [OUTSTANDING-1:0][2:0] entry_prot;
   logic [OUTSTANDING-1:0][STRB_WIDTH-1:0] entry_strb;
   logic [OUTSTANDING-1:0][ADDR_WIDTH-1:0] entry_addr;
@@ -106,7 +111,6 @@ module bl_tunnel_axil_sub #(
   logic [OUTSTANDING-1:0][1:0] entry_resp;
   logic [OUTSTANDING-1:0][TIMER_WIDTH-1:0] timer_r;
 
-  logic [TAG_WIDTH-1:0] tag_count_r;
   logic [POINTER_WIDTH-1:0] used;
   logic table_full;
   logic [POINTER_WIDTH-1:0] reserved;
@@ -146,7 +150,10 @@ module bl_tunnel_axil_sub #(
   assign tail_index = tail_r[INDEX_WIDTH-1:0];
 
   // acceptance, a table entry is reserved when the address arrives
-  assign used = tail_r - head_r;
+  assign match_low = match_r[POINTER_WIDTH-1:0];
+  assign send_low = send_r[POINTER_WIDTH-1:0];
+  assign tail_low = tail_r[POINTER_WIDTH-1:0];
+  assign used = tail_low - head_r;
   assign table_full = used == POINTER_WIDTH'(OUTSTANDING);
   assign reserved = used + POINTER_WIDTH'(aw_held_r) + POINTER_WIDTH'(ar_held_r);
   assign free = POINTER_WIDTH'(OUTSTANDING) - reserved;
@@ -160,9 +167,10 @@ module bl_tunnel_axil_sub #(
   assign w_take = i_s_axil_wvalid && o_s_axil_wready;
   assign ar_take = i_s_axil_arvalid && o_s_axil_arready;
 
-  // an older read goes ahead of a write
-  assign enq_read = ar_held_r && !ar_behind_r;
-  assign enq_write = aw_held_r && w_held_r && !enq_read;
+  // An older read goes ahead of a write. Nothing is queued in a cycle that
+  // completes an access, so the table takes one result word per cycle.
+  assign enq_read = ar_held_r && !ar_behind_r && !rsp_hit;
+  assign enq_write = aw_held_r && w_held_r && !(ar_held_r && !ar_behind_r) && !rsp_hit;
   assign enq = enq_read || enq_write;
 
   always_ff @(posedge i_clk) begin
@@ -183,19 +191,44 @@ module bl_tunnel_axil_sub #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (aw_take) begin
-      aw_addr_r <= i_s_axil_awaddr;
-      aw_prot_r <= i_s_axil_awprot;
-    end
-    if (w_take) begin
-      w_data_r <= i_s_axil_wdata;
-      w_strb_r <= i_s_axil_wstrb;
-    end
-    if (ar_take) begin
-      ar_addr_r <= i_s_axil_araddr;
-      ar_prot_r <= i_s_axil_arprot;
-    end
+  logic aw_gclk;
+  logic w_gclk;
+  logic ar_gclk;
+
+  bl_clock_gate u_aw_gate (
+      .i_clk    (i_clk),
+      .i_en     (aw_take),
+      .i_test_en(1'b0),
+      .o_gclk   (aw_gclk)
+  );
+
+  bl_clock_gate u_w_gate (
+      .i_clk    (i_clk),
+      .i_en     (w_take),
+      .i_test_en(1'b0),
+      .o_gclk   (w_gclk)
+  );
+
+  bl_clock_gate u_ar_gate (
+      .i_clk    (i_clk),
+      .i_en     (ar_take),
+      .i_test_en(1'b0),
+      .o_gclk   (ar_gclk)
+  );
+
+  always_ff @(posedge aw_gclk) begin
+    aw_addr_r <= i_s_axil_awaddr;
+    aw_prot_r <= i_s_axil_awprot;
+  end
+
+  always_ff @(posedge w_gclk) begin
+    w_data_r <= i_s_axil_wdata;
+    w_strb_r <= i_s_axil_wstrb;
+  end
+
+  always_ff @(posedge ar_gclk) begin
+    ar_addr_r <= i_s_axil_araddr;
+    ar_prot_r <= i_s_axil_arprot;
   end
 
   // the result is preset to SLVERR with zero read data, so a timeout or a
@@ -212,13 +245,19 @@ module bl_tunnel_axil_sub #(
   assign rsp_write = rsp_fields[RSP_WRITE_BIT];
   assign rsp_rdata = rsp_fields[RSP_DATA_LSB+:DATA_WIDTH];
 
+  // a write response carries no data, and a sent write needs its data no more
+  logic [DATA_WIDTH-1:0] result_data;
+  logic [1:0] result_resp;
+
+  assign result_data = rsp_hit ? rsp_rdata : (enq_write ? w_data_r : '0);
+  assign result_resp = rsp_hit ? rsp_code : RESP_SLVERR;
+
   for (genvar i = 0; i < OUTSTANDING; i++) begin : g_entry
     logic load;
     logic result;
     logic load_gclk;
     logic result_gclk;
     logic write_r;
-    logic [TAG_WIDTH-1:0] tag_r;
     logic [2:0] prot_r;
     logic [STRB_WIDTH-1:0] strb_r;
     logic [ADDR_WIDTH-1:0] addr_r;
@@ -244,25 +283,17 @@ module bl_tunnel_axil_sub #(
 
     always_ff @(posedge load_gclk) begin
       write_r <= enq_write;
-      tag_r   <= tag_count_r;
       prot_r  <= enq_write ? aw_prot_r : ar_prot_r;
       strb_r  <= enq_write ? w_strb_r : '0;
       addr_r  <= enq_write ? aw_addr_r : ar_addr_r;
     end
 
-    // a write response carries no data, and a sent write needs its data no more
     always_ff @(posedge result_gclk) begin
-      if (load) begin
-        data_r <= enq_write ? w_data_r : '0;
-        resp_r <= RESP_SLVERR;
-      end else begin
-        data_r <= rsp_rdata;
-        resp_r <= rsp_code;
-      end
+      data_r <= result_data;
+      resp_r <= result_resp;
     end
 
     assign entry_write[i] = write_r;
-    assign entry_tag[i]   = tag_r;
     assign entry_prot[i]  = prot_r;
     assign entry_strb[i]  = strb_r;
     assign entry_addr[i]  = addr_r;
@@ -286,7 +317,7 @@ module bl_tunnel_axil_sub #(
   // request segment, byte 0 in bits 7:0
   always_comb begin
     o_req_data = '0;
-    o_req_data[REQ_TAG_LSB+:TAG_WIDTH] = entry_tag[send_index];
+    o_req_data[REQ_TAG_LSB+:TAG_WIDTH] = send_r;
     o_req_data[REQ_WRITE_BIT] = entry_write[send_index];
     o_req_data[REQ_PROT_LSB+:3] = entry_prot[send_index];
     o_req_data[REQ_STRB_LSB+:STRB_WIDTH] = entry_strb[send_index];
@@ -295,25 +326,25 @@ module bl_tunnel_axil_sub #(
   end
 
   assign o_req_len = entry_write[send_index] ? WRITE_REQ_LEN : READ_REQ_LEN;
-  assign o_req_valid = send_r != tail_r && !i_refuse;
+  assign o_req_valid = send_low != tail_low && !i_refuse;
   assign pop = i_req_pop && o_req_valid;
 
   // response match and timeout
   assign flush_all = i_flush || i_refuse;
-  assign pending = match_r != send_r;
-  assign outstanding = match_r != tail_r;
+  assign pending = match_low != send_low;
+  assign outstanding = match_low != tail_low;
 
   assign rsp_hit = i_rsp_valid && pending && !flush_all
-      && rsp_tag == entry_tag[match_index] && rsp_write == entry_write[match_index];
+      && rsp_tag == match_r && rsp_write == entry_write[match_index];
   assign rsp_stale = i_rsp_valid && !rsp_hit;
 
   // a request popped in its last cycle counts as sent and expires one cycle later
   assign expire = outstanding && timer_r[match_index] == '0 && !rsp_hit && !flush_all
-      && !(match_r == send_r && pop);
-  assign withdraw = expire && match_r == send_r;
+      && !(!pending && pop);
+  assign withdraw = expire && !pending;
 
   always_comb begin
-    tail_nxt  = tail_r + POINTER_WIDTH'(enq);
+    tail_nxt  = tail_r + TAG_WIDTH'(enq);
     match_nxt = match_r;
     send_nxt  = send_r;
     if (i_refuse) begin
@@ -324,35 +355,31 @@ module bl_tunnel_axil_sub #(
       send_nxt  = tail_r;
     end else begin
       if (rsp_hit || expire) begin
-        match_nxt = match_r + POINTER_WIDTH'(1);
+        match_nxt = match_r + TAG_WIDTH'(1);
       end
       if (pop || withdraw) begin
-        send_nxt = send_r + POINTER_WIDTH'(1);
+        send_nxt = send_r + TAG_WIDTH'(1);
       end
     end
   end
 
   // completion in order on B or R
-  assign head_done = head_r != match_r;
+  assign head_done = head_r != match_low;
   assign b_load = head_done && entry_write[head_index] && (!bvalid_r || i_s_axil_bready);
   assign r_load = head_done && !entry_write[head_index] && (!rvalid_r || i_s_axil_rready);
   assign head_nxt = head_r + POINTER_WIDTH'(b_load || r_load);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      head_r <= '0;
+      head_r  <= '0;
       match_r <= '0;
-      send_r <= '0;
-      tail_r <= '0;
-      tag_count_r <= '0;
+      send_r  <= '0;
+      tail_r  <= '0;
     end else begin
       head_r  <= head_nxt;
       match_r <= match_nxt;
       send_r  <= send_nxt;
       tail_r  <= tail_nxt;
-      if (enq) begin
-        tag_count_r <= tag_count_r + TAG_WIDTH'(1);
-      end
     end
   end
 
@@ -366,14 +393,30 @@ module bl_tunnel_axil_sub #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (b_load) begin
-      bresp_r <= entry_resp[head_index];
-    end
-    if (r_load) begin
-      rresp_r <= entry_resp[head_index];
-      rdata_r <= entry_data[head_index];
-    end
+  logic b_gclk;
+  logic r_gclk;
+
+  bl_clock_gate u_b_gate (
+      .i_clk    (i_clk),
+      .i_en     (b_load),
+      .i_test_en(1'b0),
+      .o_gclk   (b_gclk)
+  );
+
+  bl_clock_gate u_r_gate (
+      .i_clk    (i_clk),
+      .i_en     (r_load),
+      .i_test_en(1'b0),
+      .o_gclk   (r_gclk)
+  );
+
+  always_ff @(posedge b_gclk) begin
+    bresp_r <= entry_resp[head_index];
+  end
+
+  always_ff @(posedge r_gclk) begin
+    rresp_r <= entry_resp[head_index];
+    rdata_r <= entry_data[head_index];
   end
 
   assign o_s_axil_bvalid = bvalid_r && i_rst_n;
@@ -404,22 +447,12 @@ module bl_tunnel_axil_sub #(
   assign o_credit_rsp = credit_r;
   assign o_timeout = timeout_r;
   assign o_stale = stale_r;
-  assign o_busy = send_r != tail_r || aw_held_r || w_held_r || ar_held_r;
+  assign o_busy = send_low != tail_low || aw_held_r || w_held_r || ar_held_r;
 
   logic unused_rsp;
   assign unused_rsp = ^i_rsp_data[TUNNEL_SEG_WIDTH-1:RSP_DATA_LSB+DATA_WIDTH];
 
 `ifndef SYNTHESIS
-  logic [TAG_WIDTH-1:0] check_next_tag_r;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      check_next_tag_r <= '0;
-    end else if (b_load || r_load) begin
-      check_next_tag_r <= entry_tag[head_index] + TAG_WIDTH'(1);
-    end
-  end
-
   a_bvalid_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_s_axil_bvalid && !i_s_axil_bready |=> o_s_axil_bvalid && $stable(
@@ -443,21 +476,21 @@ module bl_tunnel_axil_sub #(
 
   a_pointer_order :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (match_r - head_r) <= used && (send_r - match_r) <= (tail_r - match_r))
+    (match_low - head_r) <= used && (send_low - match_low) <= (tail_low - match_low))
   else $error("bl_tunnel_axil_sub: table pointers out of order");
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_pop |-> o_req_valid)
   else $error("bl_tunnel_axil_sub: request popped while none is offered");
 
+  a_one_result :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enq && rsp_hit))
+  else $error("bl_tunnel_axil_sub: access queued in the cycle a response completes one");
+
   a_enq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> !table_full)
   else $error("bl_tunnel_axil_sub: access queued into a full table");
 
-  a_in_order :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    b_load || r_load |-> entry_tag[head_index] == check_next_tag_r)
-  else $error("bl_tunnel_axil_sub: response returned out of order");
 `endif
 
 endmodule
