@@ -624,10 +624,12 @@ A is programmed to 8 and B to -8. Both offsets are then exact, and
 ``F - o_time_offset + PULSE_OFFSET + k x FRAME_PERIOD`` (k = 0, 1, 2 ...),
 where ``F`` is the frame time of the latest good TIME flit and
 ``PULSE_OFFSET`` is sign-extended. Targets earlier than the capture time of
-that flit plus 10 are skipped, and until then the targets of the previous
+that flit plus 17 are skipped, and until then the targets of the previous
 flit are kept. No pulse is raised before the first offset is known. A series
 whose first target lies 2^33 cycles or more from the local time is ignored.
-``FRAME_PERIOD`` must be at least 2.
+``FRAME_PERIOD`` must be at least 2. A good TIME flit that arrives within 19
+cycles of the previous one replaces it before the previous one has updated
+every output, so far frame pulses should be at least 19 cycles apart.
 
 A TIME flit with a bad CRC is dropped. A good TIME flit whose frame time is
 more than 1.5 x ``FRAME_PERIOD`` after that of the previous good TIME flit,

@@ -161,7 +161,8 @@ fresh again, so retrains inside a fresh handshake keep it. The fields are:
    * - ``reserve``
      - ``i_cfg_reserve``
    * - ``pool``
-     - ``RX_SLOTS`` (128) minus the sum of ``i_cfg_reserve``
+     - ``RX_SLOTS`` (128) minus ``i_cfg_reserve_sum``, the running sum of the
+       reservations that the register file keeps
    * - ``pool_cap``
      - ``i_cfg_pool_cap``
    * - ``tunnel_req_depth``, ``tunnel_rsp_depth``

@@ -126,6 +126,16 @@ the fields carry no hold multiplexers. ``LINK_CTRL`` writes pulse
 ``o_retrain_req`` and ``o_restart_req`` in the cycle after the access
 completes.
 
+``o_cfg.reserve_sum`` is the sum of all ``RESERVE[c]`` registers, kept in a
+register of its own. An accepted write to ``RESERVE[c]`` with strobe 0 set
+adds the new value and takes off the old one, which the read select already
+holds during the access. ``bl_link`` takes the advertised pool from it, so
+the sixteen reservations are never added up in one cycle. It resets to 4
+times ``NUM_CHANNELS``.
+
+Read data comes from one select over every readable field, registered
+in the setup phase. The RATE merge uses the same rate select.
+
 ``BUILD.SEQ_WIDTH`` reports ``bl_pkg::SEQ_WIDTH``, because ``bl_tunnel`` has
 no sequence-width parameter. ``LINK_STATUS`` shows ``i_link_state`` and the
 build options of the peer from ``i_peer_limits``, which read zero until the

@@ -557,6 +557,7 @@ module bl_d2d #(
     .o_init_seen      (init_seen),
     .i_init_sent      (init_sent),
     .i_cfg_reserve    (cfg.reserve),
+    .i_cfg_reserve_sum(cfg.reserve_sum),
     .i_cfg_pool_cap   (cfg.pool_cap),
     .o_local_limits   (local_limits),
     .o_peer_limits    (peer_limits),

@@ -23,6 +23,7 @@ module bl_link #(
     input  logic              i_init_sent,
 
     input  logic            [bl_pkg::MAX_CHANNELS-1:0][bl_pkg::RESERVE_WIDTH-1:0] i_cfg_reserve,
+    input  logic            [                     7:0]                            i_cfg_reserve_sum,
     input  logic            [                     7:0]                            i_cfg_pool_cap,
     output bl_pkg::limits_t                                                       o_local_limits,
     output bl_pkg::limits_t                                                       o_peer_limits,
@@ -341,30 +342,11 @@ module bl_link #(
   end
 
   // receive limits
-  logic [POOL_WIDTH-1:0] reserve_sum;
   logic [MAX_CHANNELS-1:0][RESERVE_WIDTH-1:0] local_reserve_r;
   logic [POOL_WIDTH-1:0] local_pool_r;
   logic [7:0] local_pool_cap_r;
   logic local_gclk;
   logic peer_gclk;
-
-  // pairwise sums, one bit wider at each level
-  logic [MAX_CHANNELS/2-1:0][RESERVE_WIDTH:0] sum_pair;
-  logic [MAX_CHANNELS/4-1:0][RESERVE_WIDTH+1:0] sum_quad;
-  logic [MAX_CHANNELS/8-1:0][RESERVE_WIDTH+2:0] sum_oct;
-
-  always_comb begin
-    for (int i = 0; i < MAX_CHANNELS / 2; i++) begin
-      sum_pair[i] = {1'b0, i_cfg_reserve[2*i]} + {1'b0, i_cfg_reserve[2*i+1]};
-    end
-    for (int i = 0; i < MAX_CHANNELS / 4; i++) begin
-      sum_quad[i] = {1'b0, sum_pair[2*i]} + {1'b0, sum_pair[2*i+1]};
-    end
-    for (int i = 0; i < MAX_CHANNELS / 8; i++) begin
-      sum_oct[i] = {1'b0, sum_quad[2*i]} + {1'b0, sum_quad[2*i+1]};
-    end
-    reserve_sum = POOL_WIDTH'(sum_oct[0]) + POOL_WIDTH'(sum_oct[1]);
-  end
 
   bl_clock_gate u_local_gate (
       .i_clk    (i_clk),
@@ -375,7 +357,7 @@ module bl_link #(
 
   always_ff @(posedge local_gclk) begin
     local_reserve_r <= i_cfg_reserve;
-    local_pool_r <= POOL_WIDTH'(RX_SLOTS) - reserve_sum;
+    local_pool_r <= POOL_WIDTH'(RX_SLOTS) - i_cfg_reserve_sum;
     local_pool_cap_r <= i_cfg_pool_cap;
   end
 

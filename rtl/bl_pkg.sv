@@ -187,6 +187,7 @@ package bl_pkg;
     logic [15:0] replay_timeout;
     logic [7:0] hold_cycles;
     logic [7:0] pool_cap;
+    logic [7:0] reserve_sum;
     logic [MAX_CHANNELS-1:0][RESERVE_WIDTH-1:0] reserve;
   } cfg_t;
 

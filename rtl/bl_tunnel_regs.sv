@@ -476,6 +476,27 @@ module bl_tunnel_regs #(
     end
   end
 
+  // running sum of the reservations, updated with every accepted write
+  localparam logic [7:0] RESERVE_SUM_DEFAULT = 8'(NUM_CHANNELS * RESERVE_DEFAULT);
+
+  logic [7:0] reserve_sum_r;
+  logic [RESERVE_WIDTH-1:0] reserve_old;
+
+  // the read select already holds the old value during a RESERVE access
+  assign reserve_old = rdata[RESERVE_WIDTH-1:0];
+
+  bl_tunnel_field #(
+      .WIDTH(8),
+      .RESET(RESERVE_SUM_DEFAULT)
+  ) u_reserve_sum (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_write(commit && sel_reserve && channel_present),
+      .i_strb (i_apb_pstrb[0]),
+      .i_data (reserve_sum_r - 8'(reserve_old) + 8'(wdata[RESERVE_WIDTH-1:0])),
+      .o_value(reserve_sum_r)
+  );
+
   // saturating counters, a write clears and wins over an event
   logic [NUM_COUNTERS-1:0] count_event;
 
@@ -563,6 +584,7 @@ module bl_tunnel_regs #(
     o_cfg.hold_cycles = hold_cycles;
     o_cfg.pool_cap = pool_cap;
     o_cfg.reserve = reserve;
+    o_cfg.reserve_sum = reserve_sum_r;
   end
 
   assign o_apb_pready = pready_r && i_rst_n;
