@@ -245,9 +245,10 @@ split into request and send phases, paced by the INIT timer:
      - high
      - low
 
-The request rises in the second LP cycle and falls in the cycle after the
-last request cycle of each period, so a flit that starts in a send cycle has
-left the PHY port before the request rises again. Send windows stop once the
+The request stays low in cycle 0 of each period, so a flit that starts in
+the last send cycle has left the PHY port before the request rises again,
+and in the first period it rises in the second LP cycle as before. Send
+windows stop once the
 acknowledge has been seen. Because ``o_state`` shows ACTIVE until then, the
 transmitter keeps counting its refresh period and sends a due refresh in the
 next window. The flit clears ``i_tx_idle`` in its second cycle, which takes
