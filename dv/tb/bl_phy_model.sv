@@ -37,6 +37,13 @@ module bl_phy_model #(
   int down_cycles;
   longint dropped_beats[2];
 
+  // low power waits for the lines to empty
+  bit lines_busy;
+  bit held;
+  bit held_previous;
+  longint lp_held_cycles;
+  longint lp_held_events;
+
   initial begin
     latency[0] = 8;
     latency[1] = 8;
@@ -106,8 +113,21 @@ module bl_phy_model #(
     end
     if (down_cycles > 0) down_cycles--;
 
-    // low power
-    o_lp_ack <= {2{i_lp_req[0] && i_lp_req[1] && i_rst_n[0] && i_rst_n[1]}};
+    // low power is acknowledged only once every beat in flight has been delivered and
+    // neither side is sending. Line position latency-1 is delivered at this edge.
+    lines_busy = i_tx_valid[0] || i_tx_valid[1];
+    for (int d = 0; d < 2; d++)
+      for (int i = 0; i < latency[d] - 1; i++) if (line[d][i][256]) lines_busy = 1'b1;
+    if (i_lp_req[0] && i_lp_req[1] && i_rst_n[0] && i_rst_n[1]) begin
+      held = lines_busy && o_lp_ack == 2'b00;
+      o_lp_ack <= {2{o_lp_ack[0] || !lines_busy}};
+      if (held) lp_held_cycles++;
+      if (held && !held_previous) lp_held_events++;
+      held_previous = held;
+    end else begin
+      o_lp_ack <= 2'b00;
+      held_previous = 1'b0;
+    end
 
     // beats in flight
     for (int d = 0; d < 2; d++) begin

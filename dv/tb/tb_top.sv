@@ -343,6 +343,11 @@ module tb_top #(
     assert property (@(posedge clk) disable iff (!rst_n[d]) lp_ack[d] |-> !tx_valid[d])
     else error($sformatf("die %s: PHY beat sent while lp_ack is high", d == 0 ? "A" : "B"));
 
+    // the PHY model acknowledges low power only with both lines empty
+    a_low_power_no_delivery :
+    assert property (@(posedge clk) disable iff (!rst_n[d]) lp_ack[d] |-> !rx_valid[d])
+    else error($sformatf("die %s: PHY beat delivered while lp_ack is high", d == 0 ? "A" : "B"));
+
     a_apb_response_known :
     assert property (@(posedge clk) disable iff (!rst_n[d]) psel[d] && penable[d] |-> !$isunknown(pready[d]))
     else error($sformatf("die %s: PREADY unknown in an access phase", d == 0 ? "A" : "B"));
@@ -1795,6 +1800,47 @@ module tb_top #(
     no_errors_counted();
   endtask
 
+  // low power and link bring-up cases
+
+  task automatic test_lp_short_delay();
+    int entries = 0;
+    bit done = 1'b0;
+
+    // a DELAY of 0 behaves as 1
+    for (int d = 0; d < 2; d++) apb_write(d, REG_LP_CTRL, 32'd1);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    fork
+      begin
+        bit previous = 1'b0;
+        while (!done) begin
+          @(posedge clk);
+          if (lp_ack[DIE_A] && !previous) entries++;
+          previous = lp_ack[DIE_A];
+        end
+      end
+      begin
+        for (int i = 0; i < 40; i++) begin
+          int side = stimulus.range(0, 2);
+          for (int d = 0; d < 2; d++)
+            if (side == d || side == 2) repeat (stimulus.range(1, 4)) add_packet(d, stimulus.range(0, N - 1), 1, 200,
+                                                                                KEEP_RANDOM_LAST);
+          repeat (stimulus.range(60, 400)) @(posedge clk);
+        end
+        drain(20000);
+        done = 1'b1;
+      end
+    join
+    $display("%0d low-power entries, acknowledgement held %0d times for %0d cycles by beats in flight", entries,
+             u_phy.lp_held_events, u_phy.lp_held_cycles);
+    if (entries < 20) error($sformatf("only %0d low-power entries", entries));
+    if (u_phy.lp_held_events == 0) error("low power was never requested by both dies with a beat in flight");
+    for (int d = 0; d < 2; d++)
+      if (u_phy.dropped_beats[d] != 0)
+        error($sformatf("the PHY model dropped %0d beats of die %s", u_phy.dropped_beats[d], die_name(d)));
+    no_errors_counted();
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -1875,6 +1921,7 @@ module tb_top #(
       "lp_outstanding": test_lp_outstanding();
       "lp_one_sided": test_lp_one_sided();
       "time_transfer": test_time_transfer();
+      "lp_short_delay": test_lp_short_delay();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
