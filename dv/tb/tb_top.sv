@@ -1802,6 +1802,85 @@ module tb_top #(
 
   // low power and link bring-up cases
 
+  localparam int CHANNEL_CREDITS = 36;
+
+  function automatic int channel_segments(int die, int channel);
+    return monitor[die].sent_class[channel] + monitor[die].sent_class[16 + channel];
+  endfunction
+
+  task automatic wait_segments(input int die, input int channel, input int count, input int limit);
+    int waited = 0;
+    while (channel_segments(die, channel) < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (300) @(posedge clk);
+    if (channel_segments(die, channel) != count)
+      error($sformatf("die %s sent %0d segments on channel %0d against %0d credits", die_name(die),
+                      channel_segments(die, channel), channel, count));
+  endtask
+
+  task automatic test_lp_lost_credit(input int freer);
+    localparam int CHANNEL = 6;
+    localparam int EXTRA = 8;
+    localparam int BOUND = 1000;
+    int blocked = 1 - freer;
+    int waited = 0;
+    bit requested = 1'b0;
+
+    for (int d = 0; d < 2; d++) apb_write(d, REG_LP_CTRL, (32'd100 << 16) | 32'd1);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    set_ports(0, 100);
+
+    // the blocked die spends every credit of the channel on a stalled egress port
+    sink_stall[freer][CHANNEL] = 1'b1;
+    repeat (CHANNEL_CREDITS + EXTRA) add_packet(blocked, CHANNEL, 56, 56, KEEP_FULL);
+    wait_segments(blocked, CHANNEL, CHANNEL_CREDITS, 4000);
+
+    // every flit of the freeing die is lost from the release until its next low-power request
+    corrupt(freer, 0, 1000000, 0, -1, 1'b0, -1, 0, 1'b0);
+    sink_stall[freer][CHANNEL] = 1'b0;
+    while (model.received[blocked][CHANNEL] < CHANNEL_CREDITS && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    waited = 0;
+    while (!lp_req[freer] && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    clear_rules();
+    requested = lp_req[freer];
+    $display("cycle %0d: die %s lp_req %b after %0d lost flits, die %s has sent %0d segments on channel %0d",
+             cycle, die_name(freer), lp_req[freer], corrupted[freer], die_name(blocked),
+             channel_segments(blocked, CHANNEL), CHANNEL);
+    if (!requested) error($sformatf("die %s did not request low power after its egress drained", die_name(freer)));
+    if (corrupted[freer] == 0) error($sformatf("no flit of die %s carrying the credit return was corrupted",
+                                               die_name(freer)));
+    if (channel_segments(blocked, CHANNEL) != CHANNEL_CREDITS)
+      error($sformatf("die %s was not blocked on the lost credit: %0d segments sent", die_name(blocked),
+                      channel_segments(blocked, CHANNEL)));
+    if (model.expected[blocked][CHANNEL].size() + queued_beats(blocked, CHANNEL) == 0)
+      error($sformatf("die %s had no data waiting on channel %0d", die_name(blocked), CHANNEL));
+
+    waited = 0;
+    while (model.outstanding() > 0 && waited < BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    result("lost_credit_recovery", real'(waited), "cycles");
+    if (model.outstanding() > 0)
+      error($sformatf("%0d packets or beats still outstanding %0d cycles after the low-power request",
+                      model.outstanding(), BOUND));
+    drain(3000);
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_RETRAIN, "CNT_RETRAIN", 0, 0);
+      expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+    end
+  endtask
+
   task automatic test_lp_short_delay();
     int entries = 0;
     bit done = 1'b0;
@@ -1921,6 +2000,8 @@ module tb_top #(
       "lp_outstanding": test_lp_outstanding();
       "lp_one_sided": test_lp_one_sided();
       "time_transfer": test_time_transfer();
+      "lp_lost_credit_ab": test_lp_lost_credit(DIE_A);
+      "lp_lost_credit_ba": test_lp_lost_credit(DIE_B);
       "lp_short_delay": test_lp_short_delay();
       default: error($sformatf("unknown test %s", test_name));
     endcase
