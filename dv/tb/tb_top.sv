@@ -1920,6 +1920,54 @@ module tb_top #(
     no_errors_counted();
   endtask
 
+  int one_active_hits;
+
+  // drop train_done while one die is ACTIVE and the other still waits for the final INIT
+  task automatic retrain_when_one_active(input int limit, input int down);
+    int waited = 0;
+    int leader;
+    while (waited < limit && (link_state[DIE_A] == STATE_ACTIVE) == (link_state[DIE_B] == STATE_ACTIVE)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      error($sformatf("no cycle with exactly one die ACTIVE within %0d cycles", limit));
+      return;
+    end
+    leader = link_state[DIE_A] == STATE_ACTIVE ? DIE_A : DIE_B;
+    u_phy.force_retrain(down);
+    while (train_done != 2'b00) @(posedge clk);
+    $display("cycle %0d: train_done dropped with die %s ACTIVE and die %s in state %0d", cycle, die_name(leader),
+             die_name(1 - leader), link_state[1-leader]);
+    if (link_state[1-leader] == STATE_ACTIVE)
+      error($sformatf("die %s reached ACTIVE before train_done fell", die_name(1 - leader)));
+    else one_active_hits++;
+  endtask
+
+  task automatic test_retrain_one_active();
+    logic [N-1:0] all [2];
+
+    all[0] = '1;
+    all[1] = '1;
+    fork
+      keep_backlogged(cycle + 6000, all, 1, 300, KEEP_RANDOM_LAST, 16);
+      begin
+        repeat (2000) @(posedge clk);
+        $display("cycle %0d: forced retrain", cycle);
+        u_phy.force_retrain(60);
+        while (link_state[DIE_A] == STATE_ACTIVE || link_state[DIE_B] == STATE_ACTIVE) @(posedge clk);
+        retrain_when_one_active(3000, 60);
+      end
+    join
+    drain(40000);
+    if (one_active_hits != 2)
+      error($sformatf("train_done fell %0d times with one die ACTIVE, expected 2", one_active_hits));
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 0, 0);
+      expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+    end
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -1951,6 +1999,14 @@ module tb_top #(
     // a die without a tunnel is imitated by hiding the tunnel bit of B's INIT flits from A. The
     // rewrite changes beat 0 while beat 1 enters the line, so it needs a line delay of two or more.
     if (test_name == "tunnel_one_sided" && TUNNEL_EN_B) u_phy.init_clear[DIE_B] = 8'h04;
+
+    // the first bring-up is cut while only one die is ACTIVE, with packets already offered
+    if (test_name == "retrain_one_active") begin
+      for (int d = 0; d < 2; d++) for (int c = 0; c < N; c++) add_packet(d, c, 1, 300, KEEP_RANDOM_LAST);
+      fork
+        retrain_when_one_active(5000, 40);
+      join_none
+    end
 
     power_on();
     wait_link(5000);
@@ -2003,6 +2059,7 @@ module tb_top #(
       "lp_lost_credit_ab": test_lp_lost_credit(DIE_A);
       "lp_lost_credit_ba": test_lp_lost_credit(DIE_B);
       "lp_short_delay": test_lp_short_delay();
+      "retrain_one_active": test_retrain_one_active();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
