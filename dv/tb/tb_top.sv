@@ -1968,6 +1968,73 @@ module tb_top #(
     end
   endtask
 
+  task automatic test_tunnel_rsp_before_reset();
+    localparam int HOLD = 250;
+    localparam int RESET_AFTER = 50;
+    localparam int RESET_CYCLES = 400;
+    logic [31:0] held_address = 32'h0006_0100;
+    logic [31:0] next_address = 32'h0006_0200;
+    logic [31:0] data;
+    logic [1:0] response;
+    bit timed_out;
+    longint release_cycle = -1;
+    bit released_in_reset = 1'b0;
+    int waited = 0;
+
+    axil_queued[DIE_A] = 1'b1;
+    axil_hold_next_read[DIE_B] = HOLD;
+    axil_queue(DIE_A, 1'b0, held_address, 32'h0);
+    while (axil_served[DIE_B].size() == 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (axil_served[DIE_B].size() == 0) error("die B never issued the read");
+    repeat (RESET_AFTER) @(posedge clk);
+
+    fork
+      begin
+        waited = 0;
+        while (release_cycle < 0 && waited < 3000) begin
+          @(posedge clk);
+          waited++;
+          if (m_rvalid[DIE_B] && m_rready[DIE_B]) begin
+            release_cycle = cycle;
+            released_in_reset = !rst_n[DIE_A];
+          end
+        end
+      end
+      begin
+        $display("cycle %0d: die A reset for %0d cycles with its read held at die B", cycle, RESET_CYCLES);
+        model.reset_event();
+        rst_n[DIE_A] <= 1'b0;
+        repeat (RESET_CYCLES) @(posedge clk);
+        axil_queued[DIE_A] = 1'b0;
+        fork
+          release_reset(DIE_A);
+          g_die[0].u_axil_manager.read(next_address, 6000, data, response, timed_out);
+        join
+      end
+    join
+
+    $display("cycle %0d: read from the first cycle after reset ended, response %b data 0x%08h", cycle, response,
+             data);
+    if (!released_in_reset) error($sformatf("die B's manager port took the held response at cycle %0d, not while die A was in reset",
+                                            release_cycle));
+    if (timed_out) error("the read issued in the first cycle after reset got no response");
+    else if (response != 2'b00) error($sformatf("the read after reset ended with response %b, expected OKAY", response));
+    else if (data === axil_read_value(held_address))
+      error($sformatf("the read after reset returned 0x%08h, the data of the read held before the reset", data));
+    else if (data !== axil_read_value(next_address))
+      error($sformatf("the read after reset returned 0x%08h, expected 0x%08h", data, axil_read_value(next_address)));
+    wait_link(5000);
+    expect_count(DIE_B, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 1, 1);
+    if (axil_served[DIE_B].size() != 2 || axil_served[DIE_B][1].address != next_address)
+      error($sformatf("die B issued %0d reads, expected the held read and then 0x%08h", axil_served[DIE_B].size(),
+                      next_address));
+    for (int c = 0; c < N; c++) add_packet(DIE_A, c, 1, 100, KEEP_FULL);
+    drain(20000);
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2060,6 +2127,7 @@ module tb_top #(
       "lp_lost_credit_ba": test_lp_lost_credit(DIE_B);
       "lp_short_delay": test_lp_short_delay();
       "retrain_one_active": test_retrain_one_active();
+      "tunnel_rsp_before_reset": test_tunnel_rsp_before_reset();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
