@@ -396,6 +396,13 @@ module tb_top #(
   int random_flips [2];
   bl_random error_rng;
 
+  // wire timing of DATA and TIME flits and of frame pulses, for the time sweep
+  localparam int PULSE_SPACING = 331;
+  bit record_flits;
+  longint data_flit_cycles [2][$];
+  longint time_flit_cycles [2][$];
+  longint pulse_cycles [$];
+
   // ack delay of one die's DATA flits, seen at the other transmitter
   bit track_acks;
   int track_from;
@@ -442,6 +449,8 @@ module tb_top #(
   function automatic void flit_sent(int d);
     if (monitor[d] == null || !monitor[d].flit_seen) return;
     match_rules(d);
+    if (record_flits && monitor[d].flit_kind == 3'd1) data_flit_cycles[d].push_back(cycle);
+    if (record_flits && monitor[d].flit_kind == 3'd3) time_flit_cycles[d].push_back(cycle);
     if (track_acks && d == track_from && monitor[d].flit_kind == 3'd1 && !monitor[d].flit_replay) begin
       ack_wait_seq.push_back(monitor[d].flit_seq);
       ack_wait_cycle.push_back(cycle);
@@ -783,7 +792,7 @@ module tb_top #(
     drain(60000);
   endtask
 
-  task automatic test_samples(input bit aligned, input bit report);
+  task automatic test_samples(input bit aligned, input bit report, input bit time_sweep = 1'b0);
     longint stop;
     set_ports(0, 100);
     for (int d = 0; d < 2; d++) begin
@@ -796,7 +805,22 @@ module tb_top #(
     stop = cycle + 5000;
     model.latency_start = pacing_start + 500;
     model.latency_end = stop;
-    if (aligned) begin
+    if (time_sweep) begin
+      // a pulse every PULSE_SPACING cycles moves through every phase of the 16-channel bursts
+      record_flits = 1'b1;
+      fork
+        begin
+          repeat (600) @(posedge clk);
+          while (cycle < stop - 300) begin
+            frame_pulse <= 2'b11;
+            pulse_cycles.push_back(cycle);
+            @(posedge clk);
+            frame_pulse <= 2'b00;
+            repeat (PULSE_SPACING - 1) @(posedge clk);
+          end
+        end
+      join_none
+    end else if (aligned) begin
       fork
         begin
           repeat (2500) @(posedge clk);
@@ -808,13 +832,15 @@ module tb_top #(
     end
     keep_samples(stop, 32, 64);
     drain(20000);
+    record_flits = 1'b0;
+    if (time_sweep) check_time_in_bursts();
 
     for (int d = 0; d < 2; d++) begin
       for (int c = 0; c < N; c++) begin
         if (source_max_backlog[d][c] > 2 || source_max_stall[d][c] > 8)
           error($sformatf("%s ingress channel %0d: sustained backpressure, backlog %0d samples, TREADY low for %0d cycles",
                           die_name(d), c, source_max_backlog[d][c], source_max_stall[d][c]));
-        if (aligned && source_stall_cycles[d][c] != 0)
+        if (aligned && !time_sweep && source_stall_cycles[d][c] != 0)
           error($sformatf("%s ingress channel %0d: paced source saw TREADY low for %0d cycles", die_name(d), c,
                           source_stall_cycles[d][c]));
       end
@@ -2035,6 +2061,41 @@ module tb_top #(
     drain(20000);
   endtask
 
+  // a frame pulse counts when it falls between the first and last DATA flit of a burst of at least
+  // eight, where flits of a burst are at most one empty slot apart
+  task automatic check_time_in_bursts();
+    for (int d = 0; d < 2; d++) begin
+      longint burst_start [$];
+      longint burst_end [$];
+      int pulses_in = 0;
+      int time_in = 0;
+      int size = 0;
+      for (int i = 0; i < data_flit_cycles[d].size(); i++) begin
+        if (i == 0 || data_flit_cycles[d][i] - data_flit_cycles[d][i-1] > 4) begin
+          if (size >= 8) burst_end.push_back(data_flit_cycles[d][i-1]);
+          else if (size > 0) void'(burst_start.pop_back());
+          burst_start.push_back(data_flit_cycles[d][i]);
+          size = 0;
+        end
+        size++;
+      end
+      if (size >= 8) burst_end.push_back(data_flit_cycles[d][data_flit_cycles[d].size()-1]);
+      else if (size > 0) void'(burst_start.pop_back());
+      foreach (pulse_cycles[p])
+        foreach (burst_start[b]) if (pulse_cycles[p] >= burst_start[b] && pulse_cycles[p] <= burst_end[b]) pulses_in++;
+      foreach (time_flit_cycles[d][t])
+        foreach (burst_start[b]) if (time_flit_cycles[d][t] > burst_start[b] && time_flit_cycles[d][t] < burst_end[b])
+          time_in++;
+      $display("%s to %s: %0d bursts, %0d TIME flits, %0d frame pulses inside a burst, %0d TIME flits between DATA flits of a burst",
+               die_name(d), die_name(1 - d), burst_start.size(), time_flit_cycles[d].size(), pulses_in, time_in);
+      result($sformatf("time_flits_inside_bursts_%s_to_%s", die_name(d), die_name(1 - d)), real'(time_in), "flits");
+      if (TIME_EN && time_flit_cycles[d].size() < pulse_cycles.size())
+        error($sformatf("%0d TIME flits from die %s for %0d frame pulses", time_flit_cycles[d].size(), die_name(d),
+                        pulse_cycles.size()));
+      if (pulses_in == 0) error($sformatf("no frame pulse fell inside a burst from die %s", die_name(d)));
+    end
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2128,6 +2189,7 @@ module tb_top #(
       "lp_short_delay": test_lp_short_delay();
       "retrain_one_active": test_retrain_one_active();
       "tunnel_rsp_before_reset": test_tunnel_rsp_before_reset();
+      "latency_time": test_samples(1'b1, 1'b1, 1'b1);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
