@@ -532,6 +532,13 @@ package bl_tb_pkg;
     longint kind_count[8];
     longint segments;
 
+    // wire cases that directed tests must reach
+    int piece_debt_max;
+    bit previous_replay;
+    int replay_three;
+    longint debt_after_replay;
+    longint piece_flits[4];
+
     // efficiency window
     longint window_start = -1;
     longint window_end = -1;
@@ -677,6 +684,7 @@ package bl_tb_pkg;
 
       flit_pieces = pieces;
       flit_eop = stored_eop[seq];
+      if (!flit_replay && pieces <= 3) piece_flits[pieces]++;
       data_flits++;
       if (cycle >= window_start && cycle < window_end) begin
         window_data_flits++;
@@ -690,8 +698,18 @@ package bl_tb_pkg;
       idle_cycles = 0;
       piece_debt += pieces - 2;
       if (piece_debt < 0) piece_debt = 0;
+      if (piece_debt > piece_debt_max) piece_debt_max = piece_debt;
       if (piece_debt > 1)
         error($sformatf("%s: piece debt %0d after DATA seq %0d with %0d pieces", name, piece_debt, seq, pieces));
+
+      // a new three-piece flit right behind a replay that held two three-piece flits
+      if (flit_replay) begin
+        if (pieces == 3) replay_three++;
+      end else begin
+        if (previous_replay && pieces == 3 && replay_three >= 2) debt_after_replay++;
+        replay_three = 0;
+      end
+      previous_replay = flit_replay;
     endfunction
 
     function void parse(logic [447:0] payload, output int pieces, output int data_bytes,

@@ -403,6 +403,12 @@ module tb_top #(
   longint time_flit_cycles [2][$];
   longint pulse_cycles [$];
 
+  // the first of two consecutive three-piece DATA flits, chosen once the second is on the wire
+  bit debt_armed [2];
+  bit debt_previous_valid [2];
+  logic [5:0] debt_previous_seq [2];
+  longint debt_previous_beat [2];
+
   // ack delay of one die's DATA flits, seen at the other transmitter
   bit track_acks;
   int track_from;
@@ -438,6 +444,20 @@ module tb_top #(
     end
   endfunction
 
+  function automatic void debt_corrupt(int d);
+    bl_flit_monitor flit = monitor[d];
+    bit three = !flit.flit_replay && flit.flit_pieces == 3;
+    if (three && debt_previous_valid[d] && debt_previous_seq[d] + 6'd1 == flit.flit_seq) begin
+      corrupt_pending[d].push_back(debt_previous_beat[d]);
+      debt_armed[d] = 1'b0;
+      debt_previous_valid[d] = 1'b0;
+      return;
+    end
+    debt_previous_valid[d] = three;
+    debt_previous_seq[d] = flit.flit_seq;
+    debt_previous_beat[d] = flit.flit_beat;
+  endfunction
+
   function automatic void clear_rules();
     corrupt_rules.delete();
   endfunction
@@ -451,6 +471,7 @@ module tb_top #(
     match_rules(d);
     if (record_flits && monitor[d].flit_kind == 3'd1) data_flit_cycles[d].push_back(cycle);
     if (record_flits && monitor[d].flit_kind == 3'd3) time_flit_cycles[d].push_back(cycle);
+    if (debt_armed[d] && monitor[d].flit_kind == 3'd1) debt_corrupt(d);
     if (track_acks && d == track_from && monitor[d].flit_kind == 3'd1 && !monitor[d].flit_replay) begin
       ack_wait_seq.push_back(monitor[d].flit_seq);
       ack_wait_cycle.push_back(cycle);
@@ -2096,6 +2117,52 @@ module tb_top #(
     end
   endtask
 
+  // wire cases of the area revision
+
+  task automatic test_debt_replay();
+    longint stop = cycle + 20000;
+
+    for (int d = 0; d < 2; d++) apb_write(d, REG_HOLD_CYCLES, 32'd6);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    set_ports(0, 100);
+    fork
+      // three short packets on neighbouring channels every 9 cycles make one three-piece flit with
+      // empty slots around it
+      while (cycle < stop) begin
+        for (int d = 0; d < 2; d++) begin
+          int first = stimulus.range(0, N - 1);
+          for (int g = 0; g < 3; g++) add_packet(d, (first + g) % N, 1, 10, KEEP_FULL);
+        end
+        repeat (9) @(posedge clk);
+      end
+      // one pair at a time, so each replay has finished before the next pair is chosen
+      while (cycle < stop - 1000) begin
+        for (int d = 0; d < 2; d++) begin
+          if (!debt_armed[d]) begin
+            debt_previous_valid[d] = 1'b0;
+            debt_armed[d] = 1'b1;
+          end
+        end
+        repeat (300) @(posedge clk);
+      end
+    join
+    debt_armed[DIE_A] = 1'b0;
+    debt_armed[DIE_B] = 1'b0;
+    drain(40000);
+    for (int d = 0; d < 2; d++) begin
+      $display("%s to %s: %0d pairs corrupted, %0d flits replayed, largest piece debt %0d, %0d new three-piece flits right after a replay with two three-piece flits",
+               die_name(d), die_name(1 - d), corrupted[d], monitor[d].replayed_flits, monitor[d].piece_debt_max,
+               monitor[d].debt_after_replay);
+      $display("%s to %s: new DATA flits with 1, 2 and 3 pieces: %0d %0d %0d", die_name(d), die_name(1 - d),
+               monitor[d].piece_flits[1], monitor[d].piece_flits[2], monitor[d].piece_flits[3]);
+      if (corrupted[d] < 4)
+        error($sformatf("only %0d pairs of three-piece DATA flits from die %s corrupted", corrupted[d], die_name(d)));
+    end
+    if (monitor[DIE_A].debt_after_replay + monitor[DIE_B].debt_after_replay == 0)
+      error("no new three-piece DATA flit came right after a replay holding two three-piece flits");
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2190,6 +2257,7 @@ module tb_top #(
       "retrain_one_active": test_retrain_one_active();
       "tunnel_rsp_before_reset": test_tunnel_rsp_before_reset();
       "latency_time": test_samples(1'b1, 1'b1, 1'b1);
+      "debt_replay": test_debt_replay();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
