@@ -2163,6 +2163,65 @@ module tb_top #(
       error("no new three-piece DATA flit came right after a replay holding two three-piece flits");
   endtask
 
+  // the open segment holds 52 bytes and one full beat with TLAST closes it at 56 and again at TLAST,
+  // while the segment before it waits on credit
+  function automatic beat_queue_t double_close_packet(logic [3:0] user);
+    beat_queue_t beats;
+    axis_beat_t beat;
+    beat.user = user;
+    for (int i = 0; i < 8; i++) begin
+      beat.data = stimulus.next();
+      beat.keep = i == 0 ? 8'h0F : 8'hFF;
+      beat.last = i == 7;
+      beats.push_back(beat);
+    end
+    return beats;
+  endfunction
+
+  task automatic test_close_two_blocked();
+    int channel [2] = '{3, 12};
+    int waited = 0;
+
+    // no hold-timer close inside the shaped packets
+    for (int d = 0; d < 2; d++) apb_write(d, REG_HOLD_CYCLES, 32'd255);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    set_ports(0, 100);
+    for (int d = 0; d < 2; d++) begin
+      sink_stall[1-d][channel[d]] = 1'b1;
+      repeat (CHANNEL_CREDITS) add_packet(d, channel[d], 56, 56, KEEP_FULL);
+    end
+    for (int d = 0; d < 2; d++) wait_segments(d, channel[d], CHANNEL_CREDITS, 4000);
+
+    // one closed segment waits on credit
+    for (int d = 0; d < 2; d++) add_packet(d, channel[d], 56, 56, KEEP_FULL);
+    repeat (100) @(posedge clk);
+    // the packet behind shows a lost eop as two packets merged; its beats may wait for TREADY
+    for (int d = 0; d < 2; d++) begin
+      push_packet(d, channel[d], double_close_packet(4'(stimulus.range(0, 15))));
+      add_packet(d, channel[d], 20, 20, KEEP_FULL);
+    end
+    while ((queued_beats(DIE_A, channel[0]) > 3 || queued_beats(DIE_B, channel[1]) > 3) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (queued_beats(d, channel[d]) > 3)
+        error($sformatf("die %s channel %0d: %0d beats of the double-close packet not accepted with one closed segment waiting",
+                        die_name(d), channel[d], queued_beats(d, channel[d]) - 3));
+      if (channel_segments(d, channel[d]) != CHANNEL_CREDITS)
+        error($sformatf("die %s channel %0d sent a segment without credit", die_name(d), channel[d]));
+    end
+    repeat (300) @(posedge clk);
+    for (int d = 0; d < 2; d++) begin
+      if (model.received[d][channel[d]] != 0)
+        error($sformatf("stalled channel %0d delivered %0d packets", channel[d], model.received[d][channel[d]]));
+      sink_stall[1-d][channel[d]] = 1'b0;
+    end
+    drain(20000);
+    for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2258,6 +2317,7 @@ module tb_top #(
       "tunnel_rsp_before_reset": test_tunnel_rsp_before_reset();
       "latency_time": test_samples(1'b1, 1'b1, 1'b1);
       "debt_replay": test_debt_replay();
+      "close_two_blocked": test_close_two_blocked();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
