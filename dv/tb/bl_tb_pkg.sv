@@ -533,6 +533,9 @@ package bl_tb_pkg;
     longint segments;
 
     // wire cases that directed tests must reach
+    longint stream_header_at[FLIT_PAYLOAD];
+    longint empty_first_piece;
+    longint shared_words;
     int piece_debt_max;
     bit previous_replay;
     int replay_three;
@@ -715,6 +718,7 @@ package bl_tb_pkg;
     function void parse(logic [447:0] payload, output int pieces, output int data_bytes,
                         output logic [15:0] eop);
       int offset = 0;
+      int last_data = -1;
       pieces = 0;
       data_bytes = 0;
       eop = '0;
@@ -725,6 +729,7 @@ package bl_tb_pkg;
         data_bytes += count;
         carry -= count;
         offset = count;
+        if (carry_channel < 16) last_data = count - 1;
       end
 
       while (offset <= HEADER_LAST_OFFSET) begin
@@ -747,6 +752,10 @@ package bl_tb_pkg;
 
         pieces++;
         segments++;
+        if (channel < 16) begin
+          stream_header_at[offset]++;
+          if (offset == HEADER_LAST_OFFSET && length > 0) empty_first_piece++;
+        end
         if (channel < 16 && header[12]) eop[channel] = 1'b1;
         if (channel < 16) sent_class[header[17] ? 16 + channel : channel]++;
         else sent_class[channel == 16 ? 32 : 33]++;
@@ -755,6 +764,11 @@ package bl_tb_pkg;
         room = FLIT_PAYLOAD - offset;
         count = length > room ? room : length;
         data_bytes += count;
+        if (channel < 16 && count > 0) begin
+          // two stream pieces with data in one payload word
+          if (last_data >= 0 && last_data / 8 == offset / 8) shared_words++;
+          last_data = offset + count - 1;
+        end
         offset += count;
         if (length > count) begin
           if (channel >= 16) error($sformatf("%s: tunnel segment straddles a flit", name));

@@ -2222,6 +2222,26 @@ module tb_top #(
     for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
   endtask
 
+  // channels 0 to 3 at full rate fill every flit, so fixed lengths fix the header offsets
+  task automatic test_shaped_offsets(input int length, input bit offset_53);
+    logic [N-1:0] four [2];
+    longint count = 0;
+
+    four[0] = 16'h000F;
+    four[1] = 16'h000F;
+    set_ports(0, 100);
+    keep_backlogged(cycle + 4000, four, length, length, KEEP_FULL, 16);
+    drain(20000);
+    for (int d = 0; d < 2; d++) begin
+      longint seen = offset_53 ? monitor[d].empty_first_piece : monitor[d].shared_words;
+      $display("%s to %s: %0d headers at offset 53 with no data in their flit, %0d payload words shared by two pieces",
+               die_name(d), die_name(1 - d), monitor[d].empty_first_piece, monitor[d].shared_words);
+      if (seen == 0)
+        error($sformatf("die %s never sent %s", die_name(d), offset_53 ? "a segment header at offset 53 with no data"
+                                                                           : "two pieces in one payload word"));
+    end
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2318,6 +2338,8 @@ module tb_top #(
       "latency_time": test_samples(1'b1, 1'b1, 1'b1);
       "debt_replay": test_debt_replay();
       "close_two_blocked": test_close_two_blocked();
+      "shared_word": test_shaped_offsets(9, 1'b0);
+      "hdr_offset_53": test_shaped_offsets(50, 1'b1);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
