@@ -541,6 +541,7 @@ package bl_tb_pkg;
     int replay_three;
     longint debt_after_replay;
     longint piece_flits[4];
+    longint channel_bytes[18];
 
     // efficiency window
     longint window_start = -1;
@@ -729,6 +730,7 @@ package bl_tb_pkg;
         data_bytes += count;
         carry -= count;
         offset = count;
+        channel_bytes[carry_channel] += count;
         if (carry_channel < 16) last_data = count - 1;
       end
 
@@ -764,6 +766,7 @@ package bl_tb_pkg;
         room = FLIT_PAYLOAD - offset;
         count = length > room ? room : length;
         data_bytes += count;
+        channel_bytes[channel] += count;
         if (channel < 16 && count > 0) begin
           // two stream pieces with data in one payload word
           if (last_data >= 0 && last_data / 8 == offset / 8) shared_words++;

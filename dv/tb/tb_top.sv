@@ -2242,6 +2242,82 @@ module tb_top #(
     end
   endtask
 
+  task automatic test_egress_stall_all();
+    logic [N-1:0] all [2];
+    longint refused [2][N];
+    int long_stalls [2][N];
+    int stall_left [2][N];
+    longint stop = cycle + 8000;
+
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(0, 100);
+    for (int d = 0; d < 2; d++) for (int c = 0; c < N; c++) sink_ready_percent[d][c] = stimulus.range(30, 90);
+    fork
+      keep_backlogged(stop, all, 16, 512, KEEP_RANDOM_LAST, 24);
+      // random ready on every port, and now and then a stall of 20 to 200 cycles
+      while (cycle < stop) begin
+        @(posedge clk);
+        for (int d = 0; d < 2; d++) begin
+          for (int c = 0; c < N; c++) begin
+            if (m_tvalid[d][c] && !m_tready[d][c]) refused[d][c]++;
+            if (stall_left[d][c] > 0) begin
+              stall_left[d][c]--;
+              if (stall_left[d][c] == 0) sink_stall[d][c] = 1'b0;
+            end else if (stimulus.range(1, 300) == 1) begin
+              stall_left[d][c] = stimulus.range(20, 200);
+              sink_stall[d][c] = 1'b1;
+              if (stall_left[d][c] >= 100) long_stalls[d][c]++;
+            end
+          end
+        end
+      end
+    join
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < N; c++) begin
+        sink_stall[d][c] = 1'b0;
+        sink_ready_percent[d][c] = 100;
+        if (refused[d][c] == 0 || long_stalls[d][c] == 0)
+          error($sformatf("die %s egress port %0d: %0d beats refused and %0d stalls of 100 cycles or more", die_name(d),
+                          c, refused[d][c], long_stalls[d][c]));
+      end
+    drain(60000);
+  endtask
+
+  // one channel at one full beat per cycle. It needs 8 x 59 / 56 = 8.4 of the 28 payload bytes a
+  // flit slot carries per cycle, and its credit round trip of about 60 cycles holds about 9 of its
+  // 36 slots, so only the ingress and egress ports bound it at one beat per cycle. The threshold
+  // leaves 5% for ACK and refresh flits and pipeline bubbles.
+  task automatic test_one_channel_rate();
+    localparam int CHANNEL = 9;
+    localparam real THRESHOLD = 0.95;
+    logic [N-1:0] one [2];
+    longint start;
+    longint stop;
+
+    one[0] = 16'(1 << CHANNEL);
+    one[1] = 16'(1 << CHANNEL);
+    set_ports(0, 100);
+    start = cycle + 1000;
+    stop = cycle + 6000;
+    model.window_start = start;
+    model.window_end = stop;
+    keep_backlogged(stop, one, 1024, 1024, KEEP_FULL, 256);
+    for (int d = 0; d < 2; d++) begin
+      real rate = real'(model.window_bytes[d][CHANNEL]) / 8.0 / real'(stop - start);
+      int in_use = (monitor[d].sent_class[CHANNEL] + monitor[d].sent_class[16 + CHANNEL] -
+                    monitor[1-d].freed_advertised[CHANNEL] - monitor[1-d].freed_advertised[16 + CHANNEL]) % 256;
+      $display("%s to %s channel %0d: TREADY low for %0d cycles with a beat presented, %0d bytes received and not yet at egress, %0d slots advertised as in use",
+               die_name(d), die_name(1 - d), CHANNEL, source_stall_cycles[d][CHANNEL],
+               monitor[d].channel_bytes[CHANNEL] - model.rx_bytes[d][CHANNEL], in_use < 0 ? in_use + 256 : in_use);
+      result($sformatf("egress_beats_per_cycle_%s_to_%s", die_name(d), die_name(1 - d)), rate, "beats/cycle");
+      if (rate < THRESHOLD)
+        error($sformatf("%s to %s channel %0d delivered %0.3f beats per cycle, expected at least %0.2f", die_name(d),
+                        die_name(1 - d), CHANNEL, rate, THRESHOLD));
+    end
+    drain(20000);
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2340,6 +2416,8 @@ module tb_top #(
       "close_two_blocked": test_close_two_blocked();
       "shared_word": test_shaped_offsets(9, 1'b0);
       "hdr_offset_53": test_shaped_offsets(50, 1'b1);
+      "egress_stall_all": test_egress_stall_all();
+      "one_channel_rate": test_one_channel_rate();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
