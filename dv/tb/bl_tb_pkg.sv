@@ -536,6 +536,7 @@ package bl_tb_pkg;
     longint stream_header_at[FLIT_PAYLOAD];
     longint empty_first_piece;
     longint shared_words;
+    longint tunnel_header_at[4][FLIT_PAYLOAD];
     int piece_debt_max;
     bit previous_replay;
     int replay_three;
@@ -757,6 +758,10 @@ package bl_tb_pkg;
         if (channel < 16) begin
           stream_header_at[offset]++;
           if (offset == HEADER_LAST_OFFSET && length > 0) empty_first_piece++;
+        end else if (offset + 4 < FLIT_PAYLOAD) begin
+          logic [7:0] flags = payload_byte(payload, offset + 4);
+          bit write = channel == 16 ? flags[0] : flags[2];
+          tunnel_header_at[2 * (channel - 16) + int'(write)][offset]++;
         end
         if (channel < 16 && header[12]) eop[channel] = 1'b1;
         if (channel < 16) sent_class[header[17] ? 16 + channel : channel]++;

@@ -2318,6 +2318,65 @@ module tb_top #(
     drain(20000);
   endtask
 
+  // last header offset of a tunnel segment that must not straddle: 53 minus its length
+  function automatic int tunnel_last_offset(int kind);
+    case (kind)
+      0: return 47;
+      1: return 43;
+      2: return 47;
+      default: return 51;
+    endcase
+  endfunction
+
+  task automatic test_tunnel_offsets();
+    logic [N-1:0] all [2];
+    string kind_name [4] = '{"read request", "write request", "read response", "write response"};
+    int count = 3000;
+
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(60, 100);
+    for (int d = 0; d < 2; d++) begin
+      axil_queued[d] = 1'b1;
+      axil_delay_max[d] = 6;
+      for (int i = 0; i < count; i++)
+        axil_queue(d, stimulus.chance(50), {4'(d + 7), 16'(i), 12'(stimulus.range(0, 1023) * 4)},
+                   32'(stimulus.next()));
+    end
+    fork
+      begin
+        while (axil_results[DIE_A].size() < count || axil_results[DIE_B].size() < count) begin
+          keep_backlogged(cycle + 200, all, 1, 120, KEEP_RANDOM_LAST, 4);
+          if (cycle > 150000) break;
+        end
+      end
+      axil_wait(DIE_A, count, 150000);
+      axil_wait(DIE_B, count, 150000);
+    join
+    for (int d = 0; d < 2; d++) begin
+      foreach (axil_results[d][i]) expect_okay(d, axil_results[d][i]);
+      check_far_order(d);
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int k = 0; k < 4; k++) begin
+        string missing = "";
+        int found = 0;
+        for (int offset = 0; offset <= tunnel_last_offset(k); offset++) begin
+          if (monitor[d].tunnel_header_at[k][offset] > 0) found++;
+          else missing = {missing, $sformatf(" %0d", offset)};
+        end
+        for (int offset = tunnel_last_offset(k) + 1; offset < FLIT_PAYLOAD; offset++)
+          if (monitor[d].tunnel_header_at[k][offset] > 0)
+            error($sformatf("die %s sent a %s header at offset %0d", die_name(d), kind_name[k], offset));
+        $display("die %s %s headers at %0d of %0d offsets", die_name(d), kind_name[k], found,
+                 tunnel_last_offset(k) + 1);
+        if (missing != "")
+          error($sformatf("die %s sent no %s header at offsets%s", die_name(d), kind_name[k], missing));
+      end
+    end
+    drain(40000);
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2418,6 +2477,7 @@ module tb_top #(
       "hdr_offset_53": test_shaped_offsets(50, 1'b1);
       "egress_stall_all": test_egress_stall_all();
       "one_channel_rate": test_one_channel_rate();
+      "tunnel_offsets": test_tunnel_offsets();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
