@@ -87,8 +87,11 @@ die ``L`` edges later. ``L`` is 8 in each direction and is set by
        recomputes the CRC. A flit whose CRC was already wrong is passed
        unchanged.
    * - low power
-     - ``i_phy_lp_ack`` rises on both sides one cycle after both request, and
-       falls when either request falls
+     - ``i_phy_lp_ack`` rises on both sides once both request, every beat in
+       flight has been delivered and neither side drives a beat, and at the
+       earliest one cycle after both requests. It falls one cycle after either
+       request falls. An assertion checks that no beat is delivered while it
+       is high.
    * - dropped beats
      - a beat sent while the sender's ``train_done`` is low or its
        ``lp_ack`` is high is not delivered. The wire monitor accepts such
@@ -154,6 +157,13 @@ before the PHY model. It checks:
 - at most three pieces per DATA flit, and a piece debt of at most one
 - a replayed DATA flit (a seq already sent) carries the same payload as the
   original
+
+For the directed tests it also counts segment headers per payload offset
+(stream segments, and tunnel segments by kind), stream segments whose header
+sits at offset 53 with data (a first piece with no data), payload words that
+hold data of two stream pieces, DATA flits by piece count, new three-piece
+flits sent right after a replay that held two three-piece flits, and data
+bytes per channel.
 
 It counts the segments sent per credit class since the sender's last fresh
 INIT, and keeps the latest cumulative freed count that each die advertises
@@ -455,6 +465,114 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        to ``o_time_offset``, ``LINK_DELAY`` half the sum of the two
        latencies, ``CNT_TIME_DROPPED`` 1 on B and 0 on A, every packet exact
      - time transfer, design review finding 11
+   * - ``lp_short_delay``
+     - ``LP_CTRL`` enabled with a delay of 0 (taken as 1) on both dies. Forty
+       rounds of 1 to 4 packets from A, B or both, 60 to 400 cycles apart.
+       Runs at PHY latencies 8/8 and 16/16
+     - at least 20 low-power entries, at least one in which the PHY model
+       held the acknowledgement for a beat in flight, no beat dropped by the
+       PHY model or delivered under ``lp_ack``, every packet exact, no replay,
+       retrain or segment drop
+     - low power with a delay below the PHY latency
+   * - ``lp_lost_credit_ab``, ``lp_lost_credit_ba``
+     - ``LP_CTRL`` delay 100 on both dies. B (A in ``_ba``) offers 44 packets
+       of 56 bytes on channel 6 while A's egress port 6 is held not ready, so
+       B spends all 36 credits of the channel. Every flit from A is then
+       corrupted from the release of the port until A raises
+       ``o_phy_lp_req``, so the credit returns are lost
+     - the case is reached (A requests with B still at 36 segments sent and
+       packets waiting), every packet arrives within 1,000 cycles of that
+       request, no retrain or segment drop on either die
+     - lost credit return before low power
+   * - ``retrain_one_active``
+     - packets offered on every port before bring-up, with B leaving training
+       23 cycles after A. The first cycle in which exactly one die is ACTIVE
+       forces a retrain of 40 cycles, and later, in mid-traffic after a
+       forced retrain, the same is done again (60 cycles). Runs at PHY
+       latencies 8/8 and 16/16
+     - both retrains hit the window (the other die is not ACTIVE when
+       ``i_phy_train_done`` falls), every packet exact, ``CNT_PEER_RESET``
+       and ``CNT_SEG_DROP`` zero on both dies
+     - design review (second), finding 2
+   * - ``tunnel_rsp_before_reset``
+     - a read from A held 250 cycles by B's subordinate model. A is reset 50
+       cycles after B issued it, for 400 cycles, and B's manager port takes
+       the response during that reset. A read of another address is started
+       in the first cycle after the reset
+     - the response handshake at B falls inside A's reset, the new read ends
+       OKAY with its own data (the timeout is far longer than the bring-up,
+       so the read waits for the link), B counts one peer reset and issues
+       the new read
+     - design review (second), finding 4
+   * - ``latency_time``
+     - as ``latency``, with a frame pulse on both dies every 331 cycles from
+       600 cycles after the sources start, so pulses fall in every phase of
+       the 16-channel bursts
+     - latency at most 80 cycles, sustained backpressure as in
+       ``sparse_samples``, a TIME flit for every pulse, at least one pulse
+       per direction between the first and last DATA flit of a burst of 8 or
+       more (DATA flits at most one empty slot apart)
+     - design review, finding 6
+   * - ``debt_replay``
+     - ``HOLD_CYCLES`` 6. Every 9 cycles three packets of 1 to 10 bytes on
+       neighbouring channels, so most DATA flits hold three pieces with empty
+       slots between them. When a new three-piece flit follows a three-piece
+       flit with the previous seq, the earlier one is corrupted, so the
+       replay starts with both. Repeated every 300 cycles for 20,000 cycles,
+       at PHY latency 16/16 (the earlier flit must still be in the line)
+     - piece debt at most one on the wire, at least 4 pairs corrupted each
+       way, at least one new three-piece flit right after a replay that held
+       two three-piece flits, every packet exact
+     - design review (area revision), finding 15
+   * - ``close_two_blocked``
+     - ``HOLD_CYCLES`` 255. Channel 3 from A and 12 from B with the far
+       egress port held not ready, 36 packets of 56 bytes to spend the
+       channel's credits, then one more (a closed segment waiting), then a
+       packet of a 4-byte beat, six full beats and a full TLAST beat (52
+       bytes open, then a close at 56 and one at TLAST), then a 20-byte
+       packet. The ports are released 300 cycles later
+     - exactly 36 segments sent until the release, every beat of the
+       double-close packet accepted, nothing delivered during the stall,
+       then every packet exact, no segment drop
+     - design review (area revision), finding 16
+   * - ``shared_word``
+     - channels 0 to 3 each way backlogged at full rate with 9-byte packets
+     - at least one payload word holding data of two stream pieces in each
+       direction, every packet exact
+     - receive buffer writes of two pieces from one word
+   * - ``hdr_offset_53``
+     - as ``shared_word`` with 50-byte packets, so header offsets step down
+       by 3 from 53 across packed flits
+     - at least one segment header at offset 53 with data in each direction
+       (its first piece holds no data), every packet exact
+     - segment header at the last offset
+   * - ``egress_stall_all``
+     - every port backlogged at full rate with 16 to 512 byte packets for
+       8,000 cycles. Each egress port has its own ready rate (30% to 90%)
+       and, with a chance of 1 in 300 per cycle, stalls for 20 to 200 cycles
+     - every port refused beats and had at least one stall of 100 cycles or
+       more, every packet exact
+     - design review (area revision), finding 13
+   * - ``one_channel_rate``
+     - channel 9 each way offers one full beat per cycle in 1,024-byte
+       packets, sink always ready, measured over 5,000 cycles
+     - at least 0.95 beats per cycle at egress
+     - single output register per port
+   * - ``tunnel_offsets``
+     - 3,000 random reads and writes from each die in queued mode, far
+       responses delayed 0 to 6 cycles, with 1 to 120 byte stream packets on
+       every port at 60% gaps to move the offsets
+     - every access OKAY in order as in ``tunnel_traffic``, and in each
+       direction headers of read requests at every offset 0 to 47, write
+       requests 0 to 43, read responses 0 to 47 and write responses 0 to 51
+       (53 minus the segment length), none beyond
+     - design review (area revision), finding 14
+
+The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
+channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the
+link carries per cycle, and its credit round trip of about 60 cycles holds
+about 9 of its 36 slots, so only the port rates bound it, at one beat per
+cycle. The 5% margin covers ACK flits and pipeline bubbles.
 
 The admission sequence writes ``RATE[0]`` = 5,000 and ``RATE[1]`` = 734
 (sum 5,734, accepted), then ``RATE[2]`` = 1 (refused, register unchanged,
@@ -481,12 +599,20 @@ Measurements
        printed per direction)
      - at least 90%
    * - ``latency_max``, ``latency_mean``
-     - ``latency``
+     - ``latency``, ``latency_time``
      - per ingress beat, the first cycle the egress beat holding its last
        byte has TVALID high, minus its acceptance cycle, minus the PHY latency
        of that direction, over beats accepted from 500 cycles after the
        sources start
      - at most 80 cycles
+   * - ``egress_beats_per_cycle``
+     - ``one_channel_rate``
+     - egress bytes of the channel / 8 / cycles, over 5,000 cycles
+     - at least 0.95
+   * - ``lost_credit_recovery``
+     - ``lp_lost_credit_ab``, ``lp_lost_credit_ba``
+     - cycles from the low-power request to the last packet delivered
+     - at most 1,000 cycles
 
 Readings of the specification
 -----------------------------
@@ -566,5 +692,7 @@ Build options
 low-power idle removed and runs the main-path tests on them: the stream
 tests, the rate sets, sparse sources, efficiency, both one-sided resets, the
 first cycle after reset, the registers, bit errors, a CRC error in a burst of
-three-piece flits and a forced retrain. ``make test`` runs it after ``make
-top``.
+three-piece flits, a forced retrain, and the wire cases of the area revision
+(``debt_replay``, ``close_two_blocked``, ``shared_word``, ``hdr_offset_53``,
+``egress_stall_all`` and ``one_channel_rate``). ``make test`` runs it after
+``make top``.
