@@ -21,7 +21,8 @@ top:
 # the build with all three options removed, through the main-path tests
 MINIMAL_TESTS := one_channel all_channels random_keep random_last_keep null_packets stalled_egress \
   rate_quad rate_five sparse_samples efficiency reset_a reset_b reset_first_cycle apb_registers \
-  bit_errors crc_three_piece retrain
+  bit_errors crc_three_piece retrain debt_replay close_two_blocked shared_word hdr_offset_53 egress_stall_all \
+  one_channel_rate
 
 .PHONY: top-minimal
 top-minimal:
