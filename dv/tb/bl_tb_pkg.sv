@@ -532,6 +532,18 @@ package bl_tb_pkg;
     longint kind_count[8];
     longint segments;
 
+    // wire cases that directed tests must reach
+    longint stream_header_at[FLIT_PAYLOAD];
+    longint empty_first_piece;
+    longint shared_words;
+    longint tunnel_header_at[4][FLIT_PAYLOAD];
+    int piece_debt_max;
+    bit previous_replay;
+    int replay_three;
+    longint debt_after_replay;
+    longint piece_flits[4];
+    longint channel_bytes[18];
+
     // efficiency window
     longint window_start = -1;
     longint window_end = -1;
@@ -677,6 +689,7 @@ package bl_tb_pkg;
 
       flit_pieces = pieces;
       flit_eop = stored_eop[seq];
+      if (!flit_replay && pieces <= 3) piece_flits[pieces]++;
       data_flits++;
       if (cycle >= window_start && cycle < window_end) begin
         window_data_flits++;
@@ -690,13 +703,24 @@ package bl_tb_pkg;
       idle_cycles = 0;
       piece_debt += pieces - 2;
       if (piece_debt < 0) piece_debt = 0;
+      if (piece_debt > piece_debt_max) piece_debt_max = piece_debt;
       if (piece_debt > 1)
         error($sformatf("%s: piece debt %0d after DATA seq %0d with %0d pieces", name, piece_debt, seq, pieces));
+
+      // a new three-piece flit right behind a replay that held two three-piece flits
+      if (flit_replay) begin
+        if (pieces == 3) replay_three++;
+      end else begin
+        if (previous_replay && pieces == 3 && replay_three >= 2) debt_after_replay++;
+        replay_three = 0;
+      end
+      previous_replay = flit_replay;
     endfunction
 
     function void parse(logic [447:0] payload, output int pieces, output int data_bytes,
                         output logic [15:0] eop);
       int offset = 0;
+      int last_data = -1;
       pieces = 0;
       data_bytes = 0;
       eop = '0;
@@ -707,6 +731,8 @@ package bl_tb_pkg;
         data_bytes += count;
         carry -= count;
         offset = count;
+        channel_bytes[carry_channel] += count;
+        if (carry_channel < 16) last_data = count - 1;
       end
 
       while (offset <= HEADER_LAST_OFFSET) begin
@@ -729,6 +755,14 @@ package bl_tb_pkg;
 
         pieces++;
         segments++;
+        if (channel < 16) begin
+          stream_header_at[offset]++;
+          if (offset == HEADER_LAST_OFFSET && length > 0) empty_first_piece++;
+        end else if (offset + 4 < FLIT_PAYLOAD) begin
+          logic [7:0] flags = payload_byte(payload, offset + 4);
+          bit write = channel == 16 ? flags[0] : flags[2];
+          tunnel_header_at[2 * (channel - 16) + int'(write)][offset]++;
+        end
         if (channel < 16 && header[12]) eop[channel] = 1'b1;
         if (channel < 16) sent_class[header[17] ? 16 + channel : channel]++;
         else sent_class[channel == 16 ? 32 : 33]++;
@@ -737,6 +771,12 @@ package bl_tb_pkg;
         room = FLIT_PAYLOAD - offset;
         count = length > room ? room : length;
         data_bytes += count;
+        channel_bytes[channel] += count;
+        if (channel < 16 && count > 0) begin
+          // two stream pieces with data in one payload word
+          if (last_data >= 0 && last_data / 8 == offset / 8) shared_words++;
+          last_data = offset + count - 1;
+        end
         offset += count;
         if (length > count) begin
           if (channel >= 16) error($sformatf("%s: tunnel segment straddles a flit", name));

@@ -343,6 +343,11 @@ module tb_top #(
     assert property (@(posedge clk) disable iff (!rst_n[d]) lp_ack[d] |-> !tx_valid[d])
     else error($sformatf("die %s: PHY beat sent while lp_ack is high", d == 0 ? "A" : "B"));
 
+    // the PHY model acknowledges low power only with both lines empty
+    a_low_power_no_delivery :
+    assert property (@(posedge clk) disable iff (!rst_n[d]) lp_ack[d] |-> !rx_valid[d])
+    else error($sformatf("die %s: PHY beat delivered while lp_ack is high", d == 0 ? "A" : "B"));
+
     a_apb_response_known :
     assert property (@(posedge clk) disable iff (!rst_n[d]) psel[d] && penable[d] |-> !$isunknown(pready[d]))
     else error($sformatf("die %s: PREADY unknown in an access phase", d == 0 ? "A" : "B"));
@@ -391,6 +396,19 @@ module tb_top #(
   int random_flips [2];
   bl_random error_rng;
 
+  // wire timing of DATA and TIME flits and of frame pulses, for the time sweep
+  localparam int PULSE_SPACING = 331;
+  bit record_flits;
+  longint data_flit_cycles [2][$];
+  longint time_flit_cycles [2][$];
+  longint pulse_cycles [$];
+
+  // the first of two consecutive three-piece DATA flits, chosen once the second is on the wire
+  bit debt_armed [2];
+  bit debt_previous_valid [2];
+  logic [5:0] debt_previous_seq [2];
+  longint debt_previous_beat [2];
+
   // ack delay of one die's DATA flits, seen at the other transmitter
   bit track_acks;
   int track_from;
@@ -426,6 +444,20 @@ module tb_top #(
     end
   endfunction
 
+  function automatic void debt_corrupt(int d);
+    bl_flit_monitor flit = monitor[d];
+    bit three = !flit.flit_replay && flit.flit_pieces == 3;
+    if (three && debt_previous_valid[d] && debt_previous_seq[d] + 6'd1 == flit.flit_seq) begin
+      corrupt_pending[d].push_back(debt_previous_beat[d]);
+      debt_armed[d] = 1'b0;
+      debt_previous_valid[d] = 1'b0;
+      return;
+    end
+    debt_previous_valid[d] = three;
+    debt_previous_seq[d] = flit.flit_seq;
+    debt_previous_beat[d] = flit.flit_beat;
+  endfunction
+
   function automatic void clear_rules();
     corrupt_rules.delete();
   endfunction
@@ -437,6 +469,9 @@ module tb_top #(
   function automatic void flit_sent(int d);
     if (monitor[d] == null || !monitor[d].flit_seen) return;
     match_rules(d);
+    if (record_flits && monitor[d].flit_kind == 3'd1) data_flit_cycles[d].push_back(cycle);
+    if (record_flits && monitor[d].flit_kind == 3'd3) time_flit_cycles[d].push_back(cycle);
+    if (debt_armed[d] && monitor[d].flit_kind == 3'd1) debt_corrupt(d);
     if (track_acks && d == track_from && monitor[d].flit_kind == 3'd1 && !monitor[d].flit_replay) begin
       ack_wait_seq.push_back(monitor[d].flit_seq);
       ack_wait_cycle.push_back(cycle);
@@ -778,7 +813,7 @@ module tb_top #(
     drain(60000);
   endtask
 
-  task automatic test_samples(input bit aligned, input bit report);
+  task automatic test_samples(input bit aligned, input bit report, input bit time_sweep = 1'b0);
     longint stop;
     set_ports(0, 100);
     for (int d = 0; d < 2; d++) begin
@@ -791,7 +826,22 @@ module tb_top #(
     stop = cycle + 5000;
     model.latency_start = pacing_start + 500;
     model.latency_end = stop;
-    if (aligned) begin
+    if (time_sweep) begin
+      // a pulse every PULSE_SPACING cycles moves through every phase of the 16-channel bursts
+      record_flits = 1'b1;
+      fork
+        begin
+          repeat (600) @(posedge clk);
+          while (cycle < stop - 300) begin
+            frame_pulse <= 2'b11;
+            pulse_cycles.push_back(cycle);
+            @(posedge clk);
+            frame_pulse <= 2'b00;
+            repeat (PULSE_SPACING - 1) @(posedge clk);
+          end
+        end
+      join_none
+    end else if (aligned) begin
       fork
         begin
           repeat (2500) @(posedge clk);
@@ -803,13 +853,15 @@ module tb_top #(
     end
     keep_samples(stop, 32, 64);
     drain(20000);
+    record_flits = 1'b0;
+    if (time_sweep) check_time_in_bursts();
 
     for (int d = 0; d < 2; d++) begin
       for (int c = 0; c < N; c++) begin
         if (source_max_backlog[d][c] > 2 || source_max_stall[d][c] > 8)
           error($sformatf("%s ingress channel %0d: sustained backpressure, backlog %0d samples, TREADY low for %0d cycles",
                           die_name(d), c, source_max_backlog[d][c], source_max_stall[d][c]));
-        if (aligned && source_stall_cycles[d][c] != 0)
+        if (aligned && !time_sweep && source_stall_cycles[d][c] != 0)
           error($sformatf("%s ingress channel %0d: paced source saw TREADY low for %0d cycles", die_name(d), c,
                           source_stall_cycles[d][c]));
       end
@@ -1795,6 +1847,536 @@ module tb_top #(
     no_errors_counted();
   endtask
 
+  // low power and link bring-up cases
+
+  localparam int CHANNEL_CREDITS = 36;
+
+  function automatic int channel_segments(int die, int channel);
+    return monitor[die].sent_class[channel] + monitor[die].sent_class[16 + channel];
+  endfunction
+
+  task automatic wait_segments(input int die, input int channel, input int count, input int limit);
+    int waited = 0;
+    while (channel_segments(die, channel) < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (300) @(posedge clk);
+    if (channel_segments(die, channel) != count)
+      error($sformatf("die %s sent %0d segments on channel %0d against %0d credits", die_name(die),
+                      channel_segments(die, channel), channel, count));
+  endtask
+
+  task automatic test_lp_lost_credit(input int freer);
+    localparam int CHANNEL = 6;
+    localparam int EXTRA = 8;
+    localparam int BOUND = 1000;
+    int blocked = 1 - freer;
+    int waited = 0;
+    bit requested = 1'b0;
+
+    for (int d = 0; d < 2; d++) apb_write(d, REG_LP_CTRL, (32'd100 << 16) | 32'd1);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    set_ports(0, 100);
+
+    // the blocked die spends every credit of the channel on a stalled egress port
+    sink_stall[freer][CHANNEL] = 1'b1;
+    repeat (CHANNEL_CREDITS + EXTRA) add_packet(blocked, CHANNEL, 56, 56, KEEP_FULL);
+    wait_segments(blocked, CHANNEL, CHANNEL_CREDITS, 4000);
+
+    // every flit of the freeing die is lost from the release until its next low-power request
+    corrupt(freer, 0, 1000000, 0, -1, 1'b0, -1, 0, 1'b0);
+    sink_stall[freer][CHANNEL] = 1'b0;
+    while (model.received[blocked][CHANNEL] < CHANNEL_CREDITS && waited < 4000) begin
+      @(posedge clk);
+      waited++;
+    end
+    repeat (8) @(posedge clk);
+    waited = 0;
+    while (!lp_req[freer] && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    clear_rules();
+    requested = lp_req[freer];
+    $display("cycle %0d: die %s lp_req %b after %0d lost flits, die %s has sent %0d segments on channel %0d",
+             cycle, die_name(freer), lp_req[freer], corrupted[freer], die_name(blocked),
+             channel_segments(blocked, CHANNEL), CHANNEL);
+    if (!requested) error($sformatf("die %s did not request low power after its egress drained", die_name(freer)));
+    if (corrupted[freer] == 0) error($sformatf("no flit of die %s carrying the credit return was corrupted",
+                                               die_name(freer)));
+    if (channel_segments(blocked, CHANNEL) != CHANNEL_CREDITS)
+      error($sformatf("die %s was not blocked on the lost credit: %0d segments sent", die_name(blocked),
+                      channel_segments(blocked, CHANNEL)));
+    if (model.expected[blocked][CHANNEL].size() + queued_beats(blocked, CHANNEL) == 0)
+      error($sformatf("die %s had no data waiting on channel %0d", die_name(blocked), CHANNEL));
+
+    waited = 0;
+    while (model.outstanding() > 0 && waited < BOUND) begin
+      @(posedge clk);
+      waited++;
+    end
+    result("lost_credit_recovery", real'(waited), "cycles");
+    if (model.outstanding() > 0)
+      error($sformatf("%0d packets or beats still outstanding %0d cycles after the low-power request",
+                      model.outstanding(), BOUND));
+    drain(3000);
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_RETRAIN, "CNT_RETRAIN", 0, 0);
+      expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+    end
+  endtask
+
+  task automatic test_lp_short_delay();
+    int entries = 0;
+    bit done = 1'b0;
+
+    // a DELAY of 0 behaves as 1
+    for (int d = 0; d < 2; d++) apb_write(d, REG_LP_CTRL, 32'd1);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    fork
+      begin
+        bit previous = 1'b0;
+        while (!done) begin
+          @(posedge clk);
+          if (lp_ack[DIE_A] && !previous) entries++;
+          previous = lp_ack[DIE_A];
+        end
+      end
+      begin
+        for (int i = 0; i < 40; i++) begin
+          int side = stimulus.range(0, 2);
+          for (int d = 0; d < 2; d++)
+            if (side == d || side == 2) repeat (stimulus.range(1, 4)) add_packet(d, stimulus.range(0, N - 1), 1, 200,
+                                                                                KEEP_RANDOM_LAST);
+          repeat (stimulus.range(60, 400)) @(posedge clk);
+        end
+        drain(20000);
+        done = 1'b1;
+      end
+    join
+    $display("%0d low-power entries, acknowledgement held %0d times for %0d cycles by beats in flight", entries,
+             u_phy.lp_held_events, u_phy.lp_held_cycles);
+    if (entries < 20) error($sformatf("only %0d low-power entries", entries));
+    if (u_phy.lp_held_events == 0) error("low power was never requested by both dies with a beat in flight");
+    for (int d = 0; d < 2; d++)
+      if (u_phy.dropped_beats[d] != 0)
+        error($sformatf("the PHY model dropped %0d beats of die %s", u_phy.dropped_beats[d], die_name(d)));
+    no_errors_counted();
+  endtask
+
+  int one_active_hits;
+
+  // drop train_done while one die is ACTIVE and the other still waits for the final INIT
+  task automatic retrain_when_one_active(input int limit, input int down);
+    int waited = 0;
+    int leader;
+    while (waited < limit && (link_state[DIE_A] == STATE_ACTIVE) == (link_state[DIE_B] == STATE_ACTIVE)) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      error($sformatf("no cycle with exactly one die ACTIVE within %0d cycles", limit));
+      return;
+    end
+    leader = link_state[DIE_A] == STATE_ACTIVE ? DIE_A : DIE_B;
+    u_phy.force_retrain(down);
+    while (train_done != 2'b00) @(posedge clk);
+    $display("cycle %0d: train_done dropped with die %s ACTIVE and die %s in state %0d", cycle, die_name(leader),
+             die_name(1 - leader), link_state[1-leader]);
+    if (link_state[1-leader] == STATE_ACTIVE)
+      error($sformatf("die %s reached ACTIVE before train_done fell", die_name(1 - leader)));
+    else one_active_hits++;
+  endtask
+
+  task automatic test_retrain_one_active();
+    logic [N-1:0] all [2];
+
+    all[0] = '1;
+    all[1] = '1;
+    fork
+      keep_backlogged(cycle + 6000, all, 1, 300, KEEP_RANDOM_LAST, 16);
+      begin
+        repeat (2000) @(posedge clk);
+        $display("cycle %0d: forced retrain", cycle);
+        u_phy.force_retrain(60);
+        while (link_state[DIE_A] == STATE_ACTIVE || link_state[DIE_B] == STATE_ACTIVE) @(posedge clk);
+        retrain_when_one_active(3000, 60);
+      end
+    join
+    drain(40000);
+    if (one_active_hits != 2)
+      error($sformatf("train_done fell %0d times with one die ACTIVE, expected 2", one_active_hits));
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 0, 0);
+      expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+    end
+  endtask
+
+  task automatic test_tunnel_rsp_before_reset();
+    localparam int HOLD = 250;
+    localparam int RESET_AFTER = 50;
+    localparam int RESET_CYCLES = 400;
+    logic [31:0] held_address = 32'h0006_0100;
+    logic [31:0] next_address = 32'h0006_0200;
+    logic [31:0] data;
+    logic [1:0] response;
+    bit timed_out;
+    longint release_cycle = -1;
+    bit released_in_reset = 1'b0;
+    int waited = 0;
+
+    axil_queued[DIE_A] = 1'b1;
+    axil_hold_next_read[DIE_B] = HOLD;
+    axil_queue(DIE_A, 1'b0, held_address, 32'h0);
+    while (axil_served[DIE_B].size() == 0 && waited < 3000) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (axil_served[DIE_B].size() == 0) error("die B never issued the read");
+    repeat (RESET_AFTER) @(posedge clk);
+
+    fork
+      begin
+        waited = 0;
+        while (release_cycle < 0 && waited < 3000) begin
+          @(posedge clk);
+          waited++;
+          if (m_rvalid[DIE_B] && m_rready[DIE_B]) begin
+            release_cycle = cycle;
+            released_in_reset = !rst_n[DIE_A];
+          end
+        end
+      end
+      begin
+        $display("cycle %0d: die A reset for %0d cycles with its read held at die B", cycle, RESET_CYCLES);
+        model.reset_event();
+        rst_n[DIE_A] <= 1'b0;
+        repeat (RESET_CYCLES) @(posedge clk);
+        axil_queued[DIE_A] = 1'b0;
+        fork
+          release_reset(DIE_A);
+          g_die[0].u_axil_manager.read(next_address, 6000, data, response, timed_out);
+        join
+      end
+    join
+
+    $display("cycle %0d: read from the first cycle after reset ended, response %b data 0x%08h", cycle, response,
+             data);
+    if (!released_in_reset) error($sformatf("die B's manager port took the held response at cycle %0d, not while die A was in reset",
+                                            release_cycle));
+    if (timed_out) error("the read issued in the first cycle after reset got no response");
+    else if (response != 2'b00) error($sformatf("the read after reset ended with response %b, expected OKAY", response));
+    else if (data === axil_read_value(held_address))
+      error($sformatf("the read after reset returned 0x%08h, the data of the read held before the reset", data));
+    else if (data !== axil_read_value(next_address))
+      error($sformatf("the read after reset returned 0x%08h, expected 0x%08h", data, axil_read_value(next_address)));
+    wait_link(5000);
+    expect_count(DIE_B, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 1, 1);
+    if (axil_served[DIE_B].size() != 2 || axil_served[DIE_B][1].address != next_address)
+      error($sformatf("die B issued %0d reads, expected the held read and then 0x%08h", axil_served[DIE_B].size(),
+                      next_address));
+    for (int c = 0; c < N; c++) add_packet(DIE_A, c, 1, 100, KEEP_FULL);
+    drain(20000);
+  endtask
+
+  // a frame pulse counts when it falls between the first and last DATA flit of a burst of at least
+  // eight, where flits of a burst are at most one empty slot apart
+  task automatic check_time_in_bursts();
+    for (int d = 0; d < 2; d++) begin
+      longint burst_start [$];
+      longint burst_end [$];
+      int pulses_in = 0;
+      int time_in = 0;
+      int size = 0;
+      for (int i = 0; i < data_flit_cycles[d].size(); i++) begin
+        if (i == 0 || data_flit_cycles[d][i] - data_flit_cycles[d][i-1] > 4) begin
+          if (size >= 8) burst_end.push_back(data_flit_cycles[d][i-1]);
+          else if (size > 0) void'(burst_start.pop_back());
+          burst_start.push_back(data_flit_cycles[d][i]);
+          size = 0;
+        end
+        size++;
+      end
+      if (size >= 8) burst_end.push_back(data_flit_cycles[d][data_flit_cycles[d].size()-1]);
+      else if (size > 0) void'(burst_start.pop_back());
+      foreach (pulse_cycles[p])
+        foreach (burst_start[b]) if (pulse_cycles[p] >= burst_start[b] && pulse_cycles[p] <= burst_end[b]) pulses_in++;
+      foreach (time_flit_cycles[d][t])
+        foreach (burst_start[b]) if (time_flit_cycles[d][t] > burst_start[b] && time_flit_cycles[d][t] < burst_end[b])
+          time_in++;
+      $display("%s to %s: %0d bursts, %0d TIME flits, %0d frame pulses inside a burst, %0d TIME flits between DATA flits of a burst",
+               die_name(d), die_name(1 - d), burst_start.size(), time_flit_cycles[d].size(), pulses_in, time_in);
+      result($sformatf("time_flits_inside_bursts_%s_to_%s", die_name(d), die_name(1 - d)), real'(time_in), "flits");
+      if (TIME_EN && time_flit_cycles[d].size() < pulse_cycles.size())
+        error($sformatf("%0d TIME flits from die %s for %0d frame pulses", time_flit_cycles[d].size(), die_name(d),
+                        pulse_cycles.size()));
+      if (pulses_in == 0) error($sformatf("no frame pulse fell inside a burst from die %s", die_name(d)));
+    end
+  endtask
+
+  // wire cases of the area revision
+
+  task automatic test_debt_replay();
+    longint stop = cycle + 20000;
+
+    for (int d = 0; d < 2; d++) apb_write(d, REG_HOLD_CYCLES, 32'd6);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    set_ports(0, 100);
+    fork
+      // three short packets on neighbouring channels every 9 cycles make one three-piece flit with
+      // empty slots around it
+      while (cycle < stop) begin
+        for (int d = 0; d < 2; d++) begin
+          int first = stimulus.range(0, N - 1);
+          for (int g = 0; g < 3; g++) add_packet(d, (first + g) % N, 1, 10, KEEP_FULL);
+        end
+        repeat (9) @(posedge clk);
+      end
+      // one pair at a time, so each replay has finished before the next pair is chosen
+      while (cycle < stop - 1000) begin
+        for (int d = 0; d < 2; d++) begin
+          if (!debt_armed[d]) begin
+            debt_previous_valid[d] = 1'b0;
+            debt_armed[d] = 1'b1;
+          end
+        end
+        repeat (300) @(posedge clk);
+      end
+    join
+    debt_armed[DIE_A] = 1'b0;
+    debt_armed[DIE_B] = 1'b0;
+    drain(40000);
+    for (int d = 0; d < 2; d++) begin
+      $display("%s to %s: %0d pairs corrupted, %0d flits replayed, largest piece debt %0d, %0d new three-piece flits right after a replay with two three-piece flits",
+               die_name(d), die_name(1 - d), corrupted[d], monitor[d].replayed_flits, monitor[d].piece_debt_max,
+               monitor[d].debt_after_replay);
+      $display("%s to %s: new DATA flits with 1, 2 and 3 pieces: %0d %0d %0d", die_name(d), die_name(1 - d),
+               monitor[d].piece_flits[1], monitor[d].piece_flits[2], monitor[d].piece_flits[3]);
+      if (corrupted[d] < 4)
+        error($sformatf("only %0d pairs of three-piece DATA flits from die %s corrupted", corrupted[d], die_name(d)));
+    end
+    if (monitor[DIE_A].debt_after_replay + monitor[DIE_B].debt_after_replay == 0)
+      error("no new three-piece DATA flit came right after a replay holding two three-piece flits");
+  endtask
+
+  // the open segment holds 52 bytes and one full beat with TLAST closes it at 56 and again at TLAST,
+  // while the segment before it waits on credit
+  function automatic beat_queue_t double_close_packet(logic [3:0] user);
+    beat_queue_t beats;
+    axis_beat_t beat;
+    beat.user = user;
+    for (int i = 0; i < 8; i++) begin
+      beat.data = stimulus.next();
+      beat.keep = i == 0 ? 8'h0F : 8'hFF;
+      beat.last = i == 7;
+      beats.push_back(beat);
+    end
+    return beats;
+  endfunction
+
+  task automatic test_close_two_blocked();
+    int channel [2] = '{3, 12};
+    int waited = 0;
+
+    // no hold-timer close inside the shaped packets
+    for (int d = 0; d < 2; d++) apb_write(d, REG_HOLD_CYCLES, 32'd255);
+    apb_wait(DIE_A);
+    apb_wait(DIE_B);
+    set_ports(0, 100);
+    for (int d = 0; d < 2; d++) begin
+      sink_stall[1-d][channel[d]] = 1'b1;
+      repeat (CHANNEL_CREDITS) add_packet(d, channel[d], 56, 56, KEEP_FULL);
+    end
+    for (int d = 0; d < 2; d++) wait_segments(d, channel[d], CHANNEL_CREDITS, 4000);
+
+    // one closed segment waits on credit
+    for (int d = 0; d < 2; d++) add_packet(d, channel[d], 56, 56, KEEP_FULL);
+    repeat (100) @(posedge clk);
+    // the packet behind shows a lost eop as two packets merged; its beats may wait for TREADY
+    for (int d = 0; d < 2; d++) begin
+      push_packet(d, channel[d], double_close_packet(4'(stimulus.range(0, 15))));
+      add_packet(d, channel[d], 20, 20, KEEP_FULL);
+    end
+    while ((queued_beats(DIE_A, channel[0]) > 3 || queued_beats(DIE_B, channel[1]) > 3) && waited < 500) begin
+      @(posedge clk);
+      waited++;
+    end
+    for (int d = 0; d < 2; d++) begin
+      if (queued_beats(d, channel[d]) > 3)
+        error($sformatf("die %s channel %0d: %0d beats of the double-close packet not accepted with one closed segment waiting",
+                        die_name(d), channel[d], queued_beats(d, channel[d]) - 3));
+      if (channel_segments(d, channel[d]) != CHANNEL_CREDITS)
+        error($sformatf("die %s channel %0d sent a segment without credit", die_name(d), channel[d]));
+    end
+    repeat (300) @(posedge clk);
+    for (int d = 0; d < 2; d++) begin
+      if (model.received[d][channel[d]] != 0)
+        error($sformatf("stalled channel %0d delivered %0d packets", channel[d], model.received[d][channel[d]]));
+      sink_stall[1-d][channel[d]] = 1'b0;
+    end
+    drain(20000);
+    for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+  endtask
+
+  // channels 0 to 3 at full rate fill every flit, so fixed lengths fix the header offsets
+  task automatic test_shaped_offsets(input int length, input bit offset_53);
+    logic [N-1:0] four [2];
+    longint count = 0;
+
+    four[0] = 16'h000F;
+    four[1] = 16'h000F;
+    set_ports(0, 100);
+    keep_backlogged(cycle + 4000, four, length, length, KEEP_FULL, 16);
+    drain(20000);
+    for (int d = 0; d < 2; d++) begin
+      longint seen = offset_53 ? monitor[d].empty_first_piece : monitor[d].shared_words;
+      $display("%s to %s: %0d headers at offset 53 with no data in their flit, %0d payload words shared by two pieces",
+               die_name(d), die_name(1 - d), monitor[d].empty_first_piece, monitor[d].shared_words);
+      if (seen == 0)
+        error($sformatf("die %s never sent %s", die_name(d), offset_53 ? "a segment header at offset 53 with no data"
+                                                                           : "two pieces in one payload word"));
+    end
+  endtask
+
+  task automatic test_egress_stall_all();
+    logic [N-1:0] all [2];
+    longint refused [2][N];
+    int long_stalls [2][N];
+    int stall_left [2][N];
+    longint stop = cycle + 8000;
+
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(0, 100);
+    for (int d = 0; d < 2; d++) for (int c = 0; c < N; c++) sink_ready_percent[d][c] = stimulus.range(30, 90);
+    fork
+      keep_backlogged(stop, all, 16, 512, KEEP_RANDOM_LAST, 24);
+      // random ready on every port, and now and then a stall of 20 to 200 cycles
+      while (cycle < stop) begin
+        @(posedge clk);
+        for (int d = 0; d < 2; d++) begin
+          for (int c = 0; c < N; c++) begin
+            if (m_tvalid[d][c] && !m_tready[d][c]) refused[d][c]++;
+            if (stall_left[d][c] > 0) begin
+              stall_left[d][c]--;
+              if (stall_left[d][c] == 0) sink_stall[d][c] = 1'b0;
+            end else if (stimulus.range(1, 300) == 1) begin
+              stall_left[d][c] = stimulus.range(20, 200);
+              sink_stall[d][c] = 1'b1;
+              if (stall_left[d][c] >= 100) long_stalls[d][c]++;
+            end
+          end
+        end
+      end
+    join
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < N; c++) begin
+        sink_stall[d][c] = 1'b0;
+        sink_ready_percent[d][c] = 100;
+        if (refused[d][c] == 0 || long_stalls[d][c] == 0)
+          error($sformatf("die %s egress port %0d: %0d beats refused and %0d stalls of 100 cycles or more", die_name(d),
+                          c, refused[d][c], long_stalls[d][c]));
+      end
+    drain(60000);
+  endtask
+
+  // one channel at one full beat per cycle. It needs 8 x 59 / 56 = 8.4 of the 28 payload bytes a
+  // flit slot carries per cycle, and its credit round trip of about 60 cycles holds about 9 of its
+  // 36 slots, so only the ingress and egress ports bound it at one beat per cycle. The threshold
+  // leaves 5% for ACK and refresh flits and pipeline bubbles.
+  task automatic test_one_channel_rate();
+    localparam int CHANNEL = 9;
+    localparam real THRESHOLD = 0.95;
+    logic [N-1:0] one [2];
+    longint start;
+    longint stop;
+
+    one[0] = 16'(1 << CHANNEL);
+    one[1] = 16'(1 << CHANNEL);
+    set_ports(0, 100);
+    start = cycle + 1000;
+    stop = cycle + 6000;
+    model.window_start = start;
+    model.window_end = stop;
+    keep_backlogged(stop, one, 1024, 1024, KEEP_FULL, 256);
+    for (int d = 0; d < 2; d++) begin
+      real rate = real'(model.window_bytes[d][CHANNEL]) / 8.0 / real'(stop - start);
+      int in_use = (monitor[d].sent_class[CHANNEL] + monitor[d].sent_class[16 + CHANNEL] -
+                    monitor[1-d].freed_advertised[CHANNEL] - monitor[1-d].freed_advertised[16 + CHANNEL]) % 256;
+      $display("%s to %s channel %0d: TREADY low for %0d cycles with a beat presented, %0d bytes received and not yet at egress, %0d slots advertised as in use",
+               die_name(d), die_name(1 - d), CHANNEL, source_stall_cycles[d][CHANNEL],
+               monitor[d].channel_bytes[CHANNEL] - model.rx_bytes[d][CHANNEL], in_use < 0 ? in_use + 256 : in_use);
+      result($sformatf("egress_beats_per_cycle_%s_to_%s", die_name(d), die_name(1 - d)), rate, "beats/cycle");
+      if (rate < THRESHOLD)
+        error($sformatf("%s to %s channel %0d delivered %0.3f beats per cycle, expected at least %0.2f", die_name(d),
+                        die_name(1 - d), CHANNEL, rate, THRESHOLD));
+    end
+    drain(20000);
+  endtask
+
+  // last header offset of a tunnel segment that must not straddle: 53 minus its length
+  function automatic int tunnel_last_offset(int kind);
+    case (kind)
+      0: return 47;
+      1: return 43;
+      2: return 47;
+      default: return 51;
+    endcase
+  endfunction
+
+  task automatic test_tunnel_offsets();
+    logic [N-1:0] all [2];
+    string kind_name [4] = '{"read request", "write request", "read response", "write response"};
+    int count = 3000;
+
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(60, 100);
+    for (int d = 0; d < 2; d++) begin
+      axil_queued[d] = 1'b1;
+      axil_delay_max[d] = 6;
+      for (int i = 0; i < count; i++)
+        axil_queue(d, stimulus.chance(50), {4'(d + 7), 16'(i), 12'(stimulus.range(0, 1023) * 4)},
+                   32'(stimulus.next()));
+    end
+    fork
+      begin
+        while (axil_results[DIE_A].size() < count || axil_results[DIE_B].size() < count) begin
+          keep_backlogged(cycle + 200, all, 1, 120, KEEP_RANDOM_LAST, 4);
+          if (cycle > 150000) break;
+        end
+      end
+      axil_wait(DIE_A, count, 150000);
+      axil_wait(DIE_B, count, 150000);
+    join
+    for (int d = 0; d < 2; d++) begin
+      foreach (axil_results[d][i]) expect_okay(d, axil_results[d][i]);
+      check_far_order(d);
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int k = 0; k < 4; k++) begin
+        string missing = "";
+        int found = 0;
+        for (int offset = 0; offset <= tunnel_last_offset(k); offset++) begin
+          if (monitor[d].tunnel_header_at[k][offset] > 0) found++;
+          else missing = {missing, $sformatf(" %0d", offset)};
+        end
+        for (int offset = tunnel_last_offset(k) + 1; offset < FLIT_PAYLOAD; offset++)
+          if (monitor[d].tunnel_header_at[k][offset] > 0)
+            error($sformatf("die %s sent a %s header at offset %0d", die_name(d), kind_name[k], offset));
+        $display("die %s %s headers at %0d of %0d offsets", die_name(d), kind_name[k], found,
+                 tunnel_last_offset(k) + 1);
+        if (missing != "")
+          error($sformatf("die %s sent no %s header at offsets%s", die_name(d), kind_name[k], missing));
+      end
+    end
+    drain(40000);
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -1826,6 +2408,14 @@ module tb_top #(
     // a die without a tunnel is imitated by hiding the tunnel bit of B's INIT flits from A. The
     // rewrite changes beat 0 while beat 1 enters the line, so it needs a line delay of two or more.
     if (test_name == "tunnel_one_sided" && TUNNEL_EN_B) u_phy.init_clear[DIE_B] = 8'h04;
+
+    // the first bring-up is cut while only one die is ACTIVE, with packets already offered
+    if (test_name == "retrain_one_active") begin
+      for (int d = 0; d < 2; d++) for (int c = 0; c < N; c++) add_packet(d, c, 1, 300, KEEP_RANDOM_LAST);
+      fork
+        retrain_when_one_active(5000, 40);
+      join_none
+    end
 
     power_on();
     wait_link(5000);
@@ -1875,6 +2465,19 @@ module tb_top #(
       "lp_outstanding": test_lp_outstanding();
       "lp_one_sided": test_lp_one_sided();
       "time_transfer": test_time_transfer();
+      "lp_lost_credit_ab": test_lp_lost_credit(DIE_A);
+      "lp_lost_credit_ba": test_lp_lost_credit(DIE_B);
+      "lp_short_delay": test_lp_short_delay();
+      "retrain_one_active": test_retrain_one_active();
+      "tunnel_rsp_before_reset": test_tunnel_rsp_before_reset();
+      "latency_time": test_samples(1'b1, 1'b1, 1'b1);
+      "debt_replay": test_debt_replay();
+      "close_two_blocked": test_close_two_blocked();
+      "shared_word": test_shaped_offsets(9, 1'b0);
+      "hdr_offset_53": test_shaped_offsets(50, 1'b1);
+      "egress_stall_all": test_egress_stall_all();
+      "one_channel_rate": test_one_channel_rate();
+      "tunnel_offsets": test_tunnel_offsets();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
