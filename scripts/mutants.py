@@ -3,6 +3,8 @@
 
 draw: picks lines with shuf (half control, half data) from the unit RTL and
       applies the first operator of a fixed list that matches the line.
+replace: drops the rows whose line is gone from its file and draws one new
+      row for each, from the same unit and of the same kind.
 run:  applies each row to a copy of rtl/, builds and runs the row's test, and
       reports killed, survived or no build (a build error is never a kill).
 """
@@ -43,11 +45,11 @@ CONTROL_WORDS = re.compile(
 
 # the test that each unit's rows run against
 UNIT_TESTS = {
-    "bl_ingress": "top:random_keep",
+    "bl_ingress": "unit:ingress",
     "bl_segbuf": "unit:segbuf_alloc",
     "bl_sched": "top:rate_quad",
-    "bl_flit_tx": "top:all_channels",
-    "bl_flit_rx": "top:all_channels",
+    "bl_flit_tx": "unit:gbn",
+    "bl_flit_rx": "unit:gbn",
     "bl_rxbuf": "unit:rxbuf",
     "bl_link": "top:reset_a",
     "bl_tunnel": "top:apb_registers",
@@ -131,6 +133,57 @@ def draw(args):
     print(f"{len(rows)} rows in {TABLE}")
 
 
+def read_table():
+    return list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t"))
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
+def line_gone(row):
+    if not os.path.exists(row["file"]):
+        return True
+    return all(text.strip() != row["old"] for text in open(row["file"]))
+
+
+def replace(args):
+    rows = read_table()
+    gone = [row for row in rows if line_gone(row)]
+    kept = [row for row in rows if not line_gone(row)]
+    # kept rows follow their text to its nearest line
+    for row in kept:
+        lines = [text.strip() for text in open(row["file"])]
+        matches = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
+        row["line"] = str(min(matches, key=lambda n: abs(n - int(row["line"]))))
+    taken = {(row["file"], row["old"]) for row in kept}
+    pool = [c for c in candidates() if (c[1], c[4].strip()) not in taken]
+    next_id = max([int(row["id"]) for row in rows] + [0]) + 1
+    added = []
+    for unit in sorted({row["unit"] for row in gone}):
+        for kind in ("control", "data"):
+            count = sum(1 for row in gone if row["unit"] == unit and row["kind"] == kind)
+            if count == 0:
+                continue
+            index = {f"{c[1]}:{c[2]}": c for c in pool if c[0] == unit and c[3] == kind}
+            for key in shuf(sorted(index), count, args.seed):
+                _, path, number, _, text = index[key]
+                added.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
+                              "kind": kind, "old": text.strip(), "new": mutate(text).strip(),
+                              "test": UNIT_TESTS[unit]})
+                next_id += 1
+    for row in gone:
+        print(f"row {row['id']} leaves the table: line gone from {row['file']}")
+    for row in added:
+        print(f"row {row['id']} added: {row['unit']} {row['kind']} {row['file']}:{row['line']}")
+    write_table(kept + added)
+
+
 def run_row(row, build):
     work = os.path.join(build, "mutants", f"m{row['id']}")
     shutil.rmtree(work, ignore_errors=True)
@@ -200,8 +253,10 @@ def main():
     run_parser.add_argument("--units", default="")
     run_parser.add_argument("--jobs", type=int, default=2)
     run_parser.add_argument("--waivers", default="dv/tests/cases/mutant_waivers.tsv")
+    replace_parser = sub.add_parser("replace")
+    replace_parser.add_argument("--seed", type=int, default=2027)
     args = parser.parse_args()
-    draw(args) if args.command == "draw" else run(args)
+    {"draw": draw, "replace": replace, "run": run}[args.command](args)
 
 
 if __name__ == "__main__":
