@@ -11,6 +11,9 @@ bl_segbuf_rd_alloc.sv
 bl_segbuf_desc_queue.sv
 bl_segbuf.sv
 bl_sched_rr_pick.sv
+bl_sched_rate.sv
+bl_sched_pool.sv
+bl_sched_stage.sv
 bl_sched.sv
 bl_flit_tx_plan.sv
 bl_flit_tx_asm.sv
