@@ -79,6 +79,7 @@ module bl_sched #(
   logic write_go;
   logic [CHANNEL_WIDTH-1:0] write_channel;
   logic [CHANNEL_WIDTH-1:0] stage_channel;
+  logic [NUM_CHANNELS-1:0] stage_onehot;
   logic [RATE_WIDTH-1:0] stage_rate;
   logic stage_busy;
   logic scan_due;
@@ -136,9 +137,19 @@ module bl_sched #(
   // output stage
   grant_entry_t entry0_r;
   grant_entry_t entry1_r;
-  grant_entry_t entry0_after;
-  grant_entry_t entry0_nxt;
-  grant_entry_t entry1_nxt;
+  grant_entry_t stored0_r;
+  grant_entry_t stored1_r;
+  grant_entry_t entry0_load;
+  logic discard0_r;
+  logic discard1_r;
+  logic pool0_r;
+  logic pool1_r;
+  logic pick_any;
+  logic from1;
+  logic load0;
+  logic load1;
+  logic entry0_clk;
+  logic entry1_clk;
   logic valid0_r;
   logic valid1_r;
   logic valid0_after;
@@ -168,7 +179,7 @@ module bl_sched #(
     .o_write_wait     (write_wait),
     .o_write_channel  (write_channel),
     .i_write_go       (write_go),
-    .i_read_channel   (stage_channel),
+    .i_read_onehot    (stage_onehot),
     .o_read_rate      (stage_rate)
   );
 
@@ -192,6 +203,7 @@ module bl_sched #(
     .i_write_channel(write_channel),
     .o_write_go     (write_go),
     .o_channel      (stage_channel),
+    .o_onehot       (stage_onehot),
     .o_busy         (stage_busy),
     .o_scan_due     (scan_due),
     .i_rate         (stage_rate),
@@ -391,36 +403,28 @@ module bl_sched #(
     end
   end
 
-  // output stage of two entries
+  // output stage of two entries, loaded through clock gates; a flush changes
+  // only the discard and pool bits in place
   assign take = valid0_r && i_grant_ready;
   assign valid0_after = take ? valid1_r : valid0_r;
   assign valid1_after = take ? 1'b0 : valid1_r;
-  assign entry0_after = take ? entry1_r : entry0_r;
+  assign pick_any = pick_kind != PICK_NONE;
 
   // entries left after a flush become discards, and tunnel entries are dropped
-  assign keep0 = valid0_after && !entry0_after.channel[4];
+  assign keep0 = valid0_after && !(take ? entry1_r.channel[4] : entry0_r.channel[4]);
   assign keep1 = valid1_after && !entry1_r.channel[4];
 
   always_comb begin
     valid0_nxt = valid0_after;
     valid1_nxt = valid1_after;
-    entry0_nxt = entry0_after;
-    entry1_nxt = entry1_r;
     if (i_flush) begin
       valid0_nxt = keep0 || keep1;
       valid1_nxt = keep0 && keep1;
-      entry0_nxt = keep0 ? entry0_after : entry1_r;
-      entry0_nxt.discard = 1'b1;
-      entry0_nxt.pool = 1'b0;
-      entry1_nxt.discard = 1'b1;
-      entry1_nxt.pool = 1'b0;
-    end else if (pick_kind != PICK_NONE) begin
+    end else if (pick_any) begin
       if (valid0_after) begin
         valid1_nxt = 1'b1;
-        entry1_nxt = pick_entry;
       end else begin
         valid0_nxt = 1'b1;
-        entry0_nxt = pick_entry;
       end
     end
   end
@@ -435,9 +439,58 @@ module bl_sched #(
     end
   end
 
+  assign from1 = i_flush || (take && valid1_r);
+  assign load0 = i_flush ? (take || !keep0) : ((take && valid1_r) || (pick_any && !valid0_after));
+  assign load1 = !i_flush && pick_any && valid0_after;
+  assign entry0_load = from1 ? entry1_r : pick_entry;
+
+  bl_clock_gate u_entry0_gate (
+    .i_clk    (i_clk),
+    .i_en     (load0),
+    .i_test_en(1'b0),
+    .o_gclk   (entry0_clk)
+  );
+
+  bl_clock_gate u_entry1_gate (
+    .i_clk    (i_clk),
+    .i_en     (load1),
+    .i_test_en(1'b0),
+    .o_gclk   (entry1_clk)
+  );
+
+  always_ff @(posedge entry0_clk) begin
+    stored0_r <= entry0_load;
+  end
+
+  always_ff @(posedge entry1_clk) begin
+    stored1_r <= pick_entry;
+  end
+
   always_ff @(posedge i_clk) begin
-    entry0_r <= entry0_nxt;
-    entry1_r <= entry1_nxt;
+    if (i_flush) begin
+      discard0_r <= 1'b1;
+      discard1_r <= 1'b1;
+      pool0_r <= 1'b0;
+      pool1_r <= 1'b0;
+    end else begin
+      if (load0) begin
+        discard0_r <= entry0_load.discard;
+        pool0_r <= entry0_load.pool;
+      end
+      if (load1) begin
+        discard1_r <= pick_entry.discard;
+        pool1_r <= pick_entry.pool;
+      end
+    end
+  end
+
+  always_comb begin
+    entry0_r = stored0_r;
+    entry0_r.discard = discard0_r;
+    entry0_r.pool = pool0_r;
+    entry1_r = stored1_r;
+    entry1_r.discard = discard1_r;
+    entry1_r.pool = pool1_r;
   end
 
   // only the bytes a tunnel segment can hold are kept

@@ -36,7 +36,16 @@ module bl_sched_pool #(
   logic pool_ok_r;
 
   // returned pool credit, summed one class per cycle
-  assign sample  = i_peer_credit[CC_POOL_BASE+32'(scan_r)][POOL_WIDTH-1:0];
+  always_comb begin
+    sample = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (scan_r == CHANNEL_WIDTH'(c)) begin
+        sample = sample | i_peer_credit[CC_POOL_BASE+c][POOL_WIDTH-1:0];
+      end
+    end
+  end
+
+
   assign partial = acc_r + sample;
 
   always_ff @(posedge i_clk) begin

@@ -17,7 +17,7 @@ module bl_sched_rate #(
   output logic                                              o_write_wait,
   output logic [             CHANNEL_WIDTH-1:0]             o_write_channel,
   input  logic                                              i_write_go,
-  input  logic [             CHANNEL_WIDTH-1:0]             i_read_channel,
+  input  logic [              NUM_CHANNELS-1:0]             i_read_onehot,
   output logic [                bl_pkg::RATE_WIDTH-1:0]     o_read_rate
 );
 
@@ -48,7 +48,15 @@ module bl_sched_rate #(
 
   assign o_write_wait = wait_r;
   assign o_write_channel = CHANNEL_WIDTH'(i_rate_wr_channel);
-  assign o_read_rate = rate_r[i_read_channel];
+
+  always_comb begin
+    o_read_rate = '0;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (i_read_onehot[c]) begin
+        o_read_rate = o_read_rate | rate_r[c];
+      end
+    end
+  end
 
   // admission check against the old sum
   assign in_range = 32'(i_rate_wr_channel) < NUM_CHANNELS;
@@ -123,7 +131,8 @@ module bl_sched_rate #(
   a_go_waits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_go |-> wait_r);
   a_go_reads :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_write_go |-> i_read_channel == o_write_channel);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_write_go |-> i_read_onehot == (NUM_CHANNELS'(1) << o_write_channel));
   a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     wait_r |-> i_rate_wr_channel == check_channel_r && i_rate_wr_value == check_value_r);

@@ -22,6 +22,7 @@ module bl_sched_stage #(
   output logic                     o_write_go,
 
   output logic [     CHANNEL_WIDTH-1:0] o_channel,
+  output logic [      NUM_CHANNELS-1:0] o_onehot,
   output logic                          o_busy,
   output logic                          o_scan_due,
   input  logic [bl_pkg::RATE_WIDTH-1:0] i_rate,
@@ -39,7 +40,7 @@ module bl_sched_stage #(
   localparam int unsigned RESERVED_WIDTH = RESERVE_WIDTH;
   localparam int unsigned POOL_WIDTH = $clog2(RX_SLOTS);
   localparam int unsigned BUDGET_WIDTH = RATE_WIDTH + 1;
-  localparam int unsigned CARRY_WIDTH = $clog2(2 * (SEG_MAX_BYTES + SEG_HDR_BYTES));
+  localparam int unsigned CARRY_WIDTH = $clog2(SEG_MAX_BYTES + SEG_HDR_BYTES + 1);
   localparam int unsigned SCAN_WAIT = 8;
   localparam int unsigned WAIT_WIDTH = $clog2(SCAN_WAIT);
   localparam logic [POOL_WIDTH-1:0] POOL_MAX = '1;
@@ -91,7 +92,8 @@ module bl_sched_stage #(
   // visit budget
   logic charge;
   logic [BUDGET_WIDTH-1:0] budget_r;
-  logic [BUDGET_WIDTH-1:0] budget_base;
+  logic [BUDGET_WIDTH-1:0] budget_first;
+  logic [BUDGET_WIDTH-1:0] budget_run;
   logic [BUDGET_WIDTH-1:0] budget_nxt;
   logic [BUDGET_WIDTH-1:0] overdraw;
   logic [CARRY_WIDTH-1:0] carry_nxt;
@@ -152,6 +154,7 @@ module bl_sched_stage #(
   end
 
   assign o_channel  = index;
+  assign o_onehot   = index_onehot;
   assign o_busy     = grant_r;
   assign o_scan_due = scan_due;
 
@@ -218,10 +221,14 @@ module bl_sched_stage #(
   assign o_reserved_ok = reserved_ok_r;
   assign o_cap_ok = cap_ok_r;
 
-  // the first charge of a visit adds the quantum less the carried overdraw
+  // the first charge of a visit adds the quantum less the carried overdraw;
+  // later charges have their own subtractor to keep the rate read off the
+  // path to the continue decision
   assign charge = grant_r && rated_r;
-  assign budget_base = visit_r ? BUDGET_WIDTH'(i_rate) - BUDGET_WIDTH'(entry.carry) : budget_r;
-  assign budget_nxt = budget_base - BUDGET_WIDTH'(length_r) - BUDGET_WIDTH'(SEG_HDR_BYTES);
+  assign budget_first = BUDGET_WIDTH'(i_rate) - BUDGET_WIDTH'(entry.carry) - BUDGET_WIDTH'(length_r)
+      - BUDGET_WIDTH'(SEG_HDR_BYTES);
+  assign budget_run = budget_r - BUDGET_WIDTH'(length_r) - BUDGET_WIDTH'(SEG_HDR_BYTES);
+  assign budget_nxt = visit_r ? budget_first : budget_run;
   assign overdraw = BUDGET_WIDTH'(0) - budget_nxt;
 
   always_comb begin
@@ -245,7 +252,8 @@ module bl_sched_stage #(
     end
   end
 
-  assign o_budget_ok = !budget_r[BUDGET_WIDTH-1];
+  // the charge of the last grant counts, so a visit overdraws by less than one segment
+  assign o_budget_ok = charge ? !budget_run[BUDGET_WIDTH-1] : !budget_r[BUDGET_WIDTH-1];
 
   // channel table, written only for the booked grant
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_table
