@@ -4,50 +4,134 @@ Scheduler
 ``bl_sched`` chooses the next segment for the transmitter. It grants at most
 one segment per cycle from three sources: the oldest descriptor of each stream
 channel in the segment buffer, the tunnel request segment and the tunnel
-response segment. A stream segment needs a descriptor and a credit. Stream
-channels share the link by deficit round-robin weighted by their programmed
-rates, and tunnel segments go ahead of them. The unit also holds the sent
-credit counts, the ``RATE`` registers and their admission check.
+response segment. Stream channels share the link by deficit round-robin
+weighted by their programmed rates, tunnel segments go ahead of them, and
+every segment needs a credit. The unit also holds the ``RATE`` registers with
+their admission check.
 
-Every choice is made from local registers and from inputs that are registered
-in the unit that drives them, so the pick logic is a short path to
-``o_desc_pop`` and to the output stage. The chosen segment is
-written into a two-entry output stage, and ``o_grant_valid`` comes straight
-from its first entry.
+The per-channel state that only one channel needs at a time (sent counts,
+carried deficit, reservation, returned credit, rate) is read through one
+shared select by a channel stage, which books each grant in the cycle after
+it and keeps a pair of registered credit flags per channel. The picker itself
+works only on those flags, the descriptor valid bits and a few pointers, so a
+pick is a short path from registers to ``o_desc_pop`` and the output stage.
 
-Selection
----------
+.. list-table::
+   :header-rows: 1
+
+   * - module
+     - contents
+   * - ``bl_sched``
+     - pick order, deficit round-robin visits, flush discards, the two-entry
+       output stage and the tunnel data register
+   * - ``bl_sched_stage``
+     - channel table (sent counts and carried deficit), the shared select,
+       credit flags, the visit budget and the rescan of idle channels
+   * - ``bl_sched_pool``
+     - shared pool in use, tunnel request and response classes
+   * - ``bl_sched_rate``
+     - ``RATE`` registers, their sum and the admission check
+   * - ``bl_sched_rr_pick``
+     - rotating priority picker
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - direction
+     - meaning
+   * - ``i_desc_valid``, ``i_desc_head``, ``i_desc_word``
+     - in
+     - oldest descriptor of each channel and its first region word
+   * - ``o_desc_pop``
+     - out
+     - one-hot, removes the descriptor in the cycle it is granted
+   * - ``i_tun_req_*``, ``i_tun_rsp_*``
+     - in
+     - head of the tunnel request and response queues (valid, length, data)
+   * - ``o_tun_req_pop``, ``o_tun_rsp_pop``
+     - out
+     - removes the tunnel segment in the cycle it is granted
+   * - ``o_grant_valid``, ``i_grant_ready``
+     - out, in
+     - grant handshake, ``o_grant_valid`` is a register
+   * - ``i_grant_tunnel_ok``
+     - in
+     - the transmitter can take a tunnel segment
+   * - ``o_grant_hdr``, ``o_grant_word``, ``o_grant_discard``
+     - out
+     - see `Grant fields`_
+   * - ``o_grant_data``
+     - out
+     - the last tunnel segment granted, byte 0 in bits 7:0, valid with a
+       tunnel grant only. Bytes 11 and up are zero.
+   * - ``i_peer_credit``, ``i_peer_limits``
+     - in
+     - cumulative returned counts of the 34 credit classes and the peer's
+       advertised limits
+   * - ``i_link_active``
+     - in
+     - stream and tunnel segments are granted only while high
+   * - ``i_flush``
+     - in
+     - peer reset or link restart, see `Flush`_
+   * - ``i_rate_wr``, ``i_rate_wr_channel``, ``i_rate_wr_value``
+     - in
+     - ``RATE`` write request, see `Admission`_
+   * - ``o_rate_wr_done``, ``o_rate_wr_ok``
+     - out
+     - result of the write
+   * - ``o_rate``, ``o_rate_sum``
+     - out
+     - the rate registers and their sum
+   * - ``o_busy``
+     - out
+     - registered, high while a descriptor or tunnel segment waits or the
+       output stage holds a grant
+
+Pick order
+----------
 
 Each cycle the unit makes one pick when the second output entry is free and
 ``i_flush`` is low. The candidates are taken in this order:
 
-#. A descriptor of a channel that is being flushed (see `Flush`_). Discards
-   need no credit and do not wait for ``i_link_active``.
+#. A descriptor without sop of a channel in discard mode (see `Flush`_).
+   Discards need no credit and do not wait for ``i_link_active``.
 #. A tunnel segment, when ``TUNNEL_EN`` is set, ``i_grant_tunnel_ok`` is
    high, its class has a credit and no tunnel segment is already held in the
    output stage. Requests and responses alternate when both wait.
-#. The channel of the current round-robin visit, while it is eligible and its
-   deficit is not negative.
+#. The channel of the current visit, while its budget is not negative and it
+   is eligible.
 #. A new visit, to the next eligible rated channel after the current one.
 #. When no rated channel is eligible, the next eligible channel with rate
-   zero after the last one served, on a pointer of its own.
+   zero after the last one served.
 
-A stream channel is eligible when it has a descriptor and a credit (see
-`Credits`_) and is not being flushed. While ``i_link_active`` is low, only
-discards are picked. The link is checked on the final choice rather than on
-each candidate, which keeps ``i_link_active`` off the picker path. The
-discard, new-visit and rate-zero cases each have a rotating priority picker
-of ``NUM_CHANNELS`` inputs with its own start position. The three run in
-parallel, and the case decides afterwards which result is used.
+A stream channel is eligible when it has a descriptor, is not in discard mode
+and has a credit by its flags (see `Credits`_). While ``i_link_active`` is
+low only discards are picked. The link is checked on the final choice, which
+keeps it off the picker path. One rotating picker serves the discard, new
+visit and rate-zero cases. Its request vector and start position are selected
+before it by the highest case that has a request.
 
-The pick pops the descriptor (``o_desc_pop``) or the tunnel segment
-(``o_tun_req_pop``, ``o_tun_rsp_pop``) in the same cycle. The output entry
-holds the header fields, the first region word and the discard flag. A
-tunnel segment's 12 bytes are held in one clock-gated register, which is why
-only one tunnel segment can be in the output stage at a time. This costs
-nothing because the transmitter takes at most one tunnel segment per flit.
+No stream segment is picked in the cycle after the first grant of a visit,
+while the stage sets up the budget, nor after a continuing grant that the
+stage could not book at once (see `Channel stage`_). Tunnel segments and
+discards can use those cycles.
 
-.. list-table:: Grant fields
+The pick pops the descriptor or the tunnel segment in the same cycle. The
+entry written to the output stage holds the header fields, the first region
+word and the discard flag. A tunnel segment's bytes go to one clock-gated
+register of 11 bytes, the longest tunnel segment, which is why only one
+tunnel segment can be in the output stage at a time. This costs nothing
+because the transmitter takes at most one tunnel segment per flit.
+
+Grant fields
+------------
+
+.. list-table::
    :header-rows: 1
 
    * - field
@@ -65,48 +149,51 @@ nothing because the transmitter takes at most one tunnel segment per flit.
    * - ``o_grant_word``
      - ``i_desc_word`` of the channel
      - zero
-   * - ``o_grant_data``
+   * - ``o_grant_discard``
+     - set for a flush discard
      - zero
-     - the segment bytes, byte 0 in bits 7:0
 
-Quantum and fairness
---------------------
+The output stage has two entries, so a pick never waits on ``i_grant_ready``
+in the same cycle. Their fields load through clock gates, and only the
+discard and pool bits change in place on a flush.
 
-Each rated channel has a signed deficit counter of 20 bits. A visit starts by
-dropping any positive leftover and adding the channel's quantum, and the
-first segment of a visit is always granted. Every stream segment granted
-during a visit is charged its wire bytes (length + 3). The visit goes on while
-the deficit is not negative, and the next pick moves to the next eligible
-rated channel. Dropping the leftover at the start of a visit keeps a channel
-that was blocked by credits from saving up a burst.
+Deficit round-robin
+-------------------
 
-The quantum is ``Q[c] = RATE[c] * 2^s``. The scale ``s`` is the smallest value
-from 0 to 6 for which the smallest nonzero rate times ``2^s`` is at least 64
-bytes, so a visit always covers a full 59-byte segment and the deficit of a
-backlogged channel cannot drift downward. A background scan reads one rate
-register per cycle and updates ``s`` every ``NUM_CHANNELS`` cycles. With
-every nonzero rate at 64 or more, ``s`` is 0 and the quantum is the rate
-itself.
+A visit serves one rated channel until its budget goes negative or the channel
+stops being eligible. The first segment of a visit is always granted. The
+budget is set to ``RATE[c] - carry[c]`` less that segment's wire bytes
+(length + 3), and every further segment of the visit is charged its wire bytes
+in the cycle after its grant. The continue decision sees the charge of the
+segment granted in the cycle before, so a visit ends exactly when the budget
+goes negative and overdraws it by less than one segment.
 
-The deficit is charged one cycle after the pick, so the pick sees the
-deficit of the current channel without its latest charge and can grant one
-segment more than plain deficit round-robin would. The deficit therefore
-stays between -118 and ``Q[c]``. For a channel that stays eligible over ``k``
-visits, the bytes it receives are within 118 of ``k * Q[c]``. Visits go round
-the eligible channels in order, so for two channels ``i`` and ``j`` that stay
-eligible over an interval, the served wire bytes ``S`` satisfy
-``|S_i / Q_i - S_j / Q_j| <= 1 + 118 / Q_i + 118 / Q_j``.
+The overdraw is stored per channel as ``carry[c]`` (6 bits) and taken off the
+next visit's budget. A positive leftover is dropped at the end of a visit, so
+a channel that ran out of segments or credits does not save up a burst. For a
+channel that stays backlogged and has credit, the carry stays between 0 and 59
+when ``RATE[c]`` is at least 59, and over ``k`` visits the channel receives
+``k * RATE[c]`` wire bytes within 59 bytes. Visits go round the eligible
+channels in order, so two channels ``i`` and ``j`` that stay eligible over an
+interval receive wire bytes ``S`` with
+``|S_i / RATE_i - S_j / RATE_j| <= 1 + 59 / RATE_i + 59 / RATE_j``.
 
-A visit can hold the link for up to ``Q[c] + 118`` bytes. When the smallest
-nonzero rate is far below the others, the scale makes every quantum large,
-and shares then converge only over a round of ``sum(Q)`` bytes.
+The quantum is the rate itself, so a visit holds the link for at most
+``RATE[c] + 58`` wire bytes, and a round of every rated channel is at most the
+sum of the rates plus 59 bytes per channel. A channel programmed below 59 gets
+one segment per visit and its carry stops at 63, so its share is the larger of
+its rate and one segment per round. The admission cap keeps the sum of rates
+at 5,734 and the overdraws add at most 944 bytes, so the longest round of all
+16 channels fits in the 7,168 payload bytes that the link carries in 256
+cycles.
+
+Rate-zero channels take no budget and get one segment per pick in
+round-robin order, on a pointer of their own that discards share.
 
 Credits
 -------
 
-The unit keeps an 8-bit sent count for every credit class it uses. The credit
-in use in a class is ``(sent - i_peer_credit[class]) mod 256``. A stream
-segment, zero-length segments included, is charged to one class:
+A stream segment, zero-length segments included, is charged to one class:
 
 * the channel's reserved class (``c``) while its use is below
   ``i_peer_limits.reserve[c]``,
@@ -116,32 +203,88 @@ segment, zero-length segments included, is charged to one class:
 
 The pool bit of the header records which. Tunnel requests use class 32 with
 limit ``tunnel_req_depth``, and responses class 33 with ``tunnel_rsp_depth``.
-The count is raised at the pick, so segments in the output stage already hold
-their credit.
+The use of a class is ``(sent - i_peer_credit[class])`` modulo the counter
+width, and the counters are only as wide as the use can grow.
 
-The per-channel checks are registered. Each cycle the unit computes, for every
-channel, whether at least one and at least two credits are left in its
-reserved class and under its cap. A channel picked in the previous cycle is
-judged by the "at least two" flag, because its last pick is not yet in the
-registered result. A rise of ``i_peer_credit`` only makes the flags
-conservative.
+.. list-table::
+   :header-rows: 1
 
-The pool in use is a sum over all channels, computed in three registered
-stages (group sums of four channels, total, comparison against the pool).
-The total is therefore three cycles old. Pool picks made in the two cycles
-that the total has not seen are added to it before the comparison, and the
-pick of the previous cycle is covered by an "at least two" flag, as above.
+   * - count
+     - width
+     - bound on the use
+   * - reserved sent count, per channel
+     - 4
+     - ``reserve`` (at most 15)
+   * - pool sent count, per channel
+     - ``log2(RX_SLOTS)`` = 7
+     - ``pool_cap``, limited to 127
+   * - pool sent total
+     - 7
+     - ``pool``, limited to 127
+   * - tunnel sent counts
+     - 4
+     - the tunnel depth (at most 15)
+
+The pool and cap limits are clamped to 127 so that the use can never reach
+the counter modulus. The receiver advertises at most 112, because every
+channel keeps a reservation of at least one slot.
+
+Each channel has two registered flags, one for a reserved credit and one for
+a pool credit under its cap. A stream channel is eligible when its reserved
+flag is set, or when its pool flag and the shared pool flag are both set.
+The reserved credit is spent first. When a channel is granted, the flag of
+the class it used is cleared unless the stage is working on that channel in
+the same cycle. All flags are cleared while ``i_link_active`` is low, and
+they are rebuilt by the stage afterwards. A rise of ``i_peer_credit`` only
+makes a flag conservative until the stage reaches the channel again.
+
+The shared pool flag is kept by ``bl_sched_pool``. It counts every pool
+grant in one total and sums the returned pool counts of all channels one
+class per cycle, publishing the sum every ``NUM_CHANNELS`` cycles. Every
+sample is no newer than the present, so the pool in use is never
+underestimated, and the flag is computed with the pick of the same cycle
+counted. The tunnel flags are computed the same way from their own counts.
 The pool is never overcommitted, whatever ``i_peer_credit`` does.
+
+Channel stage
+-------------
+
+Every cycle the stage works on one channel. It reads that channel's table
+entry, reservation, returned reserved and pool counts and rate through one
+one-hot select, and writes the new flags of the channel. The channel is
+chosen in this order:
+
+#. The channel granted in the previous cycle. Its sent count of the used class
+   is incremented, a rated grant is charged to the visit budget and the carry
+   is updated. This is the only case that writes the table.
+#. A waiting ``RATE`` write, which reads the old rate through the same select.
+#. The channel granted last, while it still has a descriptor.
+#. The next channel of a rescan of all channels.
+
+The flags it writes count a grant of the same channel in the same cycle, so
+a channel that the stage follows can be granted in every cycle. A grant of
+any other channel clears that channel's flag, and it waits one cycle for the
+stage. This is the cycle without a stream pick after the first grant of a
+visit.
+
+The rescan rebuilds flags that returned credit has made stale. When seven
+cycles have passed without a rescan step, stream picks stop while the stage is
+busy, so the next cycle is free for the step. The same is done for a waiting
+``RATE`` write. A blocked channel therefore sees its returned credit within
+about ``9 * NUM_CHANNELS`` cycles under full load and within
+``NUM_CHANNELS`` cycles when the unit is idle.
 
 Flush
 -----
 
 ``i_flush`` returns the unit to its state after reset, except for the rate
-registers and the quantum scale. Sent counts, deficits, pointers and the visit are cleared. A
-channel whose last granted segment had no eop is marked for discard. Its
-descriptors, including those closed after the flush, are then granted with
-``o_grant_discard`` set, no credit and no deficit charge, up to and including
-the one with eop. No new packet of that channel is granted before.
+registers. Sent counts, carries, flags, the budget, pointers and the visit
+are cleared, and every channel enters discard mode. In discard mode a
+descriptor without sop is granted with ``o_grant_discard`` set, no credit and
+no charge, and a descriptor with sop, or the discard of one with eop, ends
+the mode. The rest of every packet that was started before the flush is
+therefore discarded, including segments closed after it, and no new packet of
+that channel is granted before.
 
 Entries that are still in the output stage after the flush cycle are handled
 as follows. Stream entries become discards with the pool bit clear, because
@@ -154,15 +297,16 @@ Admission
 ---------
 
 A ``RATE`` write arrives as a pulse on ``i_rate_wr`` with the channel and the
-value. The old rate is read in that cycle. In the next cycle the new sum
-(old sum - old rate + new rate) is compared with ``RATE_CAP`` (5,734). If it
-fits, the rate register and the sum are written. ``o_rate_wr_done`` pulses two
-cycles after the request, with ``o_rate_wr_ok`` showing the result. A refused
-write, or a write to a channel at or above ``NUM_CHANNELS``, changes nothing.
-A new write must not arrive before the previous one is answered, which the
-APB interface ensures.
+value, which must stay stable until ``o_rate_wr_done``. The check takes the
+first cycle in which the stage does not book a grant, which is at most one
+cycle later, and reads the old rate through the stage select. The new sum (old sum - old rate + new
+rate) is compared with ``RATE_CAP`` (5,734). If it fits, the rate register
+and the sum are written. ``o_rate_wr_done`` pulses two or three cycles after
+the request, with ``o_rate_wr_ok`` showing the result. A refused write, or a
+write to a channel at or above ``NUM_CHANNELS``, changes nothing. A new write
+must not arrive before the previous one is answered.
 
-.. list-table:: Rate outputs
+.. list-table::
    :header-rows: 1
 
    * - signal
@@ -176,51 +320,61 @@ APB interface ensures.
      - sum of all rates, registered, never above 5,734
    * - ``o_rate_wr_done``
      - 0
-     - pulse two cycles after ``i_rate_wr``
+     - pulse two or three cycles after ``i_rate_wr``
    * - ``o_rate_wr_ok``
      - 0
      - result of the last write, valid with ``o_rate_wr_done``
 
-``o_busy`` is registered and is high while a descriptor or a tunnel segment
-waits or the output stage holds a grant.
+Assertions
+----------
+
+Besides the handshake and output-stage checks, the unit keeps in simulation
+a reference count of every class at the full 8-bit width, incremented at the
+pick and independent of the stage. At every grant it checks the class limit
+against that count, and while the link is active it checks that no class is
+over its limit and that the pool in use over all channels is within
+``pool``. ``bl_sched_rate`` checks that the sum equals the sum of the rate
+registers and that a write's channel and value stay stable until it is
+answered.
 
 Timing and area
 ---------------
 
 The paths that set the clock are these:
 
-* The pick: registered eligibility flags, the rotating pickers in parallel
-  with the case priority, the selection of one picker result, and the one-hot
-  multiplexer of the descriptor fields into the output stage or out to
-  ``o_desc_pop``.
-* The deficit charge: a read multiplexer of the deficit and the rate, the
-  quantum shift and one three-operand addition of 20 bits.
-* The pool sum: an 8-bit subtraction and two additions per stage.
+* The pick: registered flags and valid bits, the any-request reductions, the
+  picker, the one-hot descriptor select and ``o_desc_pop``.
+* The stage: the one-hot select, a 4-bit and a 7-bit increment and
+  subtraction and a comparison, into the flags.
+* The first charge of a visit: the rate and carry select and a 14-bit
+  three-operand subtraction. The continue decision uses a separate 14-bit
+  subtraction from registers, so the rate select stays off the pick path.
 
-The per-channel deficit and rate registers and the tunnel data register are
-loaded through ``bl_clock_gate``.
+The rate registers, the channel table, the output entries and the tunnel
+data register load through ``bl_clock_gate``.
 
-A pre-layout check of the unit alone was run with Yosys (ABC mapping with
-buffering and sizing to a 2,500 ps target) and OpenSTA on the ASAP7 RVT slow
-corner, with 500 ps of input and output delay assumed on every port and ideal
-clocks.
-
-.. list-table:: Pre-layout results, full size
+.. list-table:: Cell counts of ``bl_sched`` alone
    :header-rows: 1
 
    * - measure
-     - result
-   * - cells after mapping, without sizing
-     - 7,385 (1,245 flip-flops, 33 clock gates)
-   * - worst slack, input to register (``i_desc_valid``)
-     - +356 ps
-   * - register to register slack
-     - +640 ps
-   * - register to output slack (``o_desc_pop``)
-     - +595 ps
+     - before the rework
+     - after
+   * - generic cells (``make cells``)
+     - 9,385
+     - 5,000
+   * - flip-flops
+     - 1,245
+     - 785
+   * - ASAP7 cells, stock synthesis of the unit alone
+     - 9,102 (in the full design)
+     - 4,445
 
-The cell count is far above the 2,000 cells planned for this unit. Most of it
-comes from the 34 sent counters with their subtractors and comparators, the
-pool adder tree, the 16 deficit counters and the 16 rate registers. The
-path from ``i_desc_valid`` to ``o_desc_pop`` starts and ends in ``bl_segbuf``,
-so its input and output budgets must be agreed with that unit.
+The ASAP7 figure after the rework comes from the stock synthesis step run on
+the unit alone with the project's configuration and constraints, not from a
+full ``make synth``. No timing analysis was run on it. The unit stays above
+the 2,000 cells planned for it. The flip-flops that the ports and the
+protocol need set the floor: 208 rate bits, 88 tunnel data bits, 272 channel
+table bits (4-bit reserved and 7-bit pool counts and the 6-bit carry of 16
+channels), 48 output stage bits and 32 credit flags. Without the carry, which
+is what makes the scheduler deficit round-robin rather than weighted
+round-robin, the unit would be about 240 cells smaller.

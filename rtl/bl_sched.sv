@@ -286,7 +286,7 @@ module bl_sched #(
         pick_choice = PICK_TUNNEL_RSP;
       end else if (tun_req_go) begin
         pick_choice = PICK_TUNNEL_REQ;
-      end else if (stream_inhibit || (in_visit_r && pending_r)) begin
+      end else if (stream_inhibit || pending_r) begin
         pick_choice = PICK_NONE;
       end else if (continue_ok) begin
         pick_choice = PICK_CONTINUE;
@@ -502,7 +502,8 @@ module bl_sched #(
   );
 
   always_ff @(posedge tunnel_data_clk) begin
-    tunnel_data_r <= o_tun_rsp_pop ? i_tun_rsp_data[HELD_WIDTH-1:0] : i_tun_req_data[HELD_WIDTH-1:0];
+    tunnel_data_r <= (i_tun_req_data[HELD_WIDTH-1:0] & {HELD_WIDTH{o_tun_req_pop}})
+        | (i_tun_rsp_data[HELD_WIDTH-1:0] & {HELD_WIDTH{o_tun_rsp_pop}});
   end
 
   assign o_grant_valid = valid0_r;
@@ -624,6 +625,8 @@ module bl_sched #(
   a_discard_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_kind == PICK_DISCARD |-> !chosen_desc.sop);
+  a_pending_visit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> in_visit_r);
   a_continue_current :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_kind == PICK_CONTINUE |-> in_visit_r && rated[current_r]);
