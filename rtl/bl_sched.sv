@@ -3,45 +3,45 @@ module bl_sched #(
   parameter bit TUNNEL_EN = bl_pkg::TUNNEL_EN,
   parameter int unsigned RX_SLOTS = bl_pkg::RX_SLOTS
 ) (
-  input  logic                                                        i_clk,
-  input  logic                                                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
-  input  logic [NUM_CHANNELS-1:0]                                     i_desc_valid,
-  input  bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                        i_desc_head,
-  input  logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_desc_word,
-  output logic [NUM_CHANNELS-1:0]                                     o_desc_pop,
+  input logic [NUM_CHANNELS-1:0] i_desc_valid,
+  input bl_pkg::seg_desc_t [NUM_CHANNELS-1:0] i_desc_head,
+  input logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_desc_word,
+  output logic [NUM_CHANNELS-1:0] o_desc_pop,
 
-  input  logic                                                        i_tun_req_valid,
-  input  logic [bl_pkg::SEG_LEN_WIDTH-1:0]                            i_tun_req_len,
-  input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0]                         i_tun_req_data,
-  output logic                                                        o_tun_req_pop,
-  input  logic                                                        i_tun_rsp_valid,
-  input  logic [bl_pkg::SEG_LEN_WIDTH-1:0]                            i_tun_rsp_len,
-  input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0]                         i_tun_rsp_data,
-  output logic                                                        o_tun_rsp_pop,
+  input  logic                                i_tun_req_valid,
+  input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_req_len,
+  input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_req_data,
+  output logic                                o_tun_req_pop,
+  input  logic                                i_tun_rsp_valid,
+  input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_rsp_len,
+  input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_rsp_data,
+  output logic                                o_tun_rsp_pop,
 
-  output logic                                                        o_grant_valid,
-  input  logic                                                        i_grant_ready,
-  input  logic                                                        i_grant_tunnel_ok,
-  output bl_pkg::seg_hdr_t                                            o_grant_hdr,
-  output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0]              o_grant_word,
-  output logic                                                        o_grant_discard,
-  output logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0]                         o_grant_data,
+  output logic                                                       o_grant_valid,
+  input  logic                                                       i_grant_ready,
+  input  logic                                                       i_grant_tunnel_ok,
+  output bl_pkg::seg_hdr_t                                           o_grant_hdr,
+  output logic             [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_grant_word,
+  output logic                                                       o_grant_discard,
+  output logic             [           bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_grant_data,
 
-  input  bl_pkg::credit_vec_t                                         i_peer_credit,
-  input  bl_pkg::limits_t                                             i_peer_limits,
-  input  logic                                                        i_link_active,
-  input  logic                                                        i_flush,
+  input bl_pkg::credit_vec_t i_peer_credit,
+  input bl_pkg::limits_t     i_peer_limits,
+  input logic                i_link_active,
+  input logic                i_flush,
 
-  input  logic                                                        i_rate_wr,
-  input  logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                     i_rate_wr_channel,
-  input  logic [bl_pkg::RATE_WIDTH-1:0]                               i_rate_wr_value,
-  output logic                                                        o_rate_wr_done,
-  output logic                                                        o_rate_wr_ok,
-  output logic [NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0]             o_rate,
-  output logic [bl_pkg::RATE_SUM_WIDTH-1:0]                           o_rate_sum,
+  input  logic                                                            i_rate_wr,
+  input  logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                         i_rate_wr_channel,
+  input  logic [          bl_pkg::RATE_WIDTH-1:0]                         i_rate_wr_value,
+  output logic                                                            o_rate_wr_done,
+  output logic                                                            o_rate_wr_ok,
+  output logic [                NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] o_rate,
+  output logic [      bl_pkg::RATE_SUM_WIDTH-1:0]                         o_rate_sum,
 
-  output logic                                                        o_busy
+  output logic o_busy
 );
 
   import bl_pkg::*;
@@ -403,8 +403,8 @@ module bl_sched #(
     end
   end
 
-  // output stage of two entries, loaded through clock gates; a flush changes
-  // only the discard and pool bits in place
+  // output stage of two entries, loaded through clock gates, in which a flush
+  // changes only the discard and pool bits in place
   assign take = valid0_r && i_grant_ready;
   assign valid0_after = take ? valid1_r : valid0_r;
   assign valid1_after = take ? 1'b0 : valid1_r;
@@ -592,7 +592,9 @@ module bl_sched #(
   a_pool_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     use_pool |-> check_used_pool[chosen_index] < i_peer_limits.pool_cap
-      && check_pool_total < $bits(check_pool_total)'(i_peer_limits.pool));
+      && check_pool_total < $bits(
+    check_pool_total
+  )'(i_peer_limits.pool));
   a_req_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tun_req_pop |-> check_used_req < CHECK_WIDTH'(i_peer_limits.tunnel_req_depth));
@@ -601,7 +603,9 @@ module bl_sched #(
     o_tun_rsp_pop |-> check_used_rsp < CHECK_WIDTH'(i_peer_limits.tunnel_rsp_depth));
   a_pool_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_link_active |-> check_pool_total <= $bits(check_pool_total)'(i_peer_limits.pool));
+    i_link_active |-> check_pool_total <= $bits(
+    check_pool_total
+  )'(i_peer_limits.pool));
   a_class_limits :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_link_active |-> !check_over);
 

@@ -11,12 +11,12 @@ module bl_sched_pool #(
   input bl_pkg::credit_vec_t i_peer_credit,
   input bl_pkg::limits_t     i_peer_limits,
 
-  input  logic                  i_pool_pick,
-  input  logic                  i_tun_req_pick,
-  input  logic                  i_tun_rsp_pick,
-  output logic                  o_pool_ok,
-  output logic                  o_tun_req_ok,
-  output logic                  o_tun_rsp_ok
+  input  logic i_pool_pick,
+  input  logic i_tun_req_pick,
+  input  logic i_tun_rsp_pick,
+  output logic o_pool_ok,
+  output logic o_tun_req_ok,
+  output logic o_tun_rsp_ok
 );
 
   import bl_pkg::*;
@@ -95,8 +95,8 @@ module bl_sched_pool #(
       if (!i_rst_n || i_flush) begin
         req_sent_r <= '0;
         rsp_sent_r <= '0;
-        req_ok_r <= 1'b0;
-        rsp_ok_r <= 1'b0;
+        req_ok_r   <= 1'b0;
+        rsp_ok_r   <= 1'b0;
       end else begin
         req_sent_r <= req_sent_r + DEPTH_WIDTH'(i_tun_req_pick);
         rsp_sent_r <= rsp_sent_r + DEPTH_WIDTH'(i_tun_rsp_pick);

@@ -1,24 +1,24 @@
 module bl_sched_rate #(
-  parameter int unsigned NUM_CHANNELS = bl_pkg::NUM_CHANNELS,
+  parameter  int unsigned NUM_CHANNELS  = bl_pkg::NUM_CHANNELS,
   localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS)
 ) (
   input logic i_clk,
   input logic i_rst_n,
 
-  input  logic                                              i_rate_wr,
-  input  logic [        $clog2(bl_pkg::MAX_CHANNELS)-1:0]   i_rate_wr_channel,
-  input  logic [                bl_pkg::RATE_WIDTH-1:0]     i_rate_wr_value,
-  output logic                                              o_rate_wr_done,
-  output logic                                              o_rate_wr_ok,
-  output logic [              NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] o_rate,
-  output logic [            bl_pkg::RATE_SUM_WIDTH-1:0]     o_rate_sum,
-  output logic [              NUM_CHANNELS-1:0]             o_rated,
+  input  logic                                                            i_rate_wr,
+  input  logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                         i_rate_wr_channel,
+  input  logic [          bl_pkg::RATE_WIDTH-1:0]                         i_rate_wr_value,
+  output logic                                                            o_rate_wr_done,
+  output logic                                                            o_rate_wr_ok,
+  output logic [                NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] o_rate,
+  output logic [      bl_pkg::RATE_SUM_WIDTH-1:0]                         o_rate_sum,
+  output logic [                NUM_CHANNELS-1:0]                         o_rated,
 
-  output logic                                              o_write_wait,
-  output logic [             CHANNEL_WIDTH-1:0]             o_write_channel,
-  input  logic                                              i_write_go,
-  input  logic [              NUM_CHANNELS-1:0]             i_read_onehot,
-  output logic [                bl_pkg::RATE_WIDTH-1:0]     o_read_rate
+  output logic                          o_write_wait,
+  output logic [     CHANNEL_WIDTH-1:0] o_write_channel,
+  input  logic                          i_write_go,
+  input  logic [      NUM_CHANNELS-1:0] i_read_onehot,
+  output logic [bl_pkg::RATE_WIDTH-1:0] o_read_rate
 );
 
   import bl_pkg::*;
@@ -66,8 +66,8 @@ module bl_sched_rate #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       done_r <= 1'b0;
-      ok_r <= 1'b0;
-      sum_r <= '0;
+      ok_r   <= 1'b0;
+      sum_r  <= '0;
     end else begin
       done_r <= i_write_go;
       if (i_write_go) begin

@@ -1,10 +1,10 @@
 module bl_sched_rr_pick #(
-    parameter int unsigned WIDTH = 16
+  parameter int unsigned WIDTH = 16
 ) (
-    input  logic [        WIDTH-1:0] i_request,
-    input  logic [$clog2(WIDTH)-1:0] i_last,
-    output logic [        WIDTH-1:0] o_grant,
-    output logic [$clog2(WIDTH)-1:0] o_index
+  input  logic [        WIDTH-1:0] i_request,
+  input  logic [$clog2(WIDTH)-1:0] i_last,
+  output logic [        WIDTH-1:0] o_grant,
+  output logic [$clog2(WIDTH)-1:0] o_index
 );
 
   logic [WIDTH-1:0] after_last;

@@ -121,7 +121,7 @@ module bl_sched_stage #(
   // the last grant is booked first, a waiting rate write next, then the stage
   // follows the last channel while it has segments and otherwise scans
   assign scan_due = wait_r == WAIT_WIDTH'(SCAN_WAIT - 1);
-  assign follow = i_desc_valid[channel_r] && !scan_due;
+  assign follow   = i_desc_valid[channel_r] && !scan_due;
 
   always_comb begin
     o_write_go = 1'b0;
@@ -221,9 +221,9 @@ module bl_sched_stage #(
   assign o_reserved_ok = reserved_ok_r;
   assign o_cap_ok = cap_ok_r;
 
-  // the first charge of a visit adds the quantum less the carried overdraw;
-  // later charges have their own subtractor to keep the rate read off the
-  // path to the continue decision
+  // the first charge of a visit adds the quantum less the carried overdraw, and
+  // later charges have their own subtractor to keep the rate read off the path
+  // to the continue decision
   assign charge = grant_r && rated_r;
   assign budget_first = BUDGET_WIDTH'(i_rate) - BUDGET_WIDTH'(entry.carry) - BUDGET_WIDTH'(length_r)
       - BUDGET_WIDTH'(SEG_HDR_BYTES);
@@ -257,8 +257,8 @@ module bl_sched_stage #(
 
   // channel table, written only for the booked grant
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_table
-    logic gate_clk;
-    logic gate_en;
+    logic   gate_clk;
+    logic   gate_en;
     entry_t value_r;
 
     assign gate_en = !i_rst_n || i_flush || (grant_r && channel_r == CHANNEL_WIDTH'(c));
