@@ -1,7 +1,7 @@
 # one formal/<name>.sby per proof, run from formal/ because sby resolves
 # the [files] paths against its working directory, and a proof with tasks
 # gets one folder per task under --prefix
-FORMAL_PROOFS := rd_alloc gbn
+FORMAL_PROOFS := rd_alloc gbn sched_credit
 FORMAL_TARGETS := $(addprefix formal-,$(FORMAL_PROOFS))
 FORMAL_OUT = $(abspath $(BUILD))/formal
 
