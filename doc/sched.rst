@@ -337,6 +337,85 @@ over its limit and that the pool in use over all channels is within
 registers and that a write's channel and value stay stable until it is
 answered.
 
+Credit proof
+------------
+
+``formal/sched_credit.sby`` proves that the credit accounting of
+``bl_sched_stage`` and ``bl_sched_pool`` conserves credit, at two channels and
+``RX_SLOTS`` = 8. The property module ``formal/bl_sched_credit_props.sv``
+instantiates both units unchanged and replaces the picker, the output stage,
+the link and the receiver by the abstract environment below. All choices are
+free inputs of the module.
+
+.. list-table:: Environment
+   :header-rows: 1
+
+   * - part
+     - behaviour
+   * - grants
+     - at most one per cycle, only while ``i_link_active`` is high and
+       ``i_flush`` is low. A stream grant needs the channel's reserved flag,
+       or its pool flag and the shared pool flag, and takes the class by the
+       rule of ``bl_sched`` (reserved first). A tunnel grant needs its class
+       flag. The visit, rate and length inputs of the stage are free.
+   * - wire
+     - a count per class of segments granted and not yet received. In each
+       cycle one of them can arrive at the receiver or be dropped.
+   * - receiver
+     - a count per class of occupied slots. In each cycle one can be freed.
+   * - credit return
+     - a count per class of freed and dropped segments whose credit has not
+       reached the sender. In each cycle up to three of them are added to the
+       class's cumulative count in ``i_peer_credit``.
+   * - limits
+     - reservations of 1 to 3, a pool of at most 8 minus the reservations,
+       any 8-bit pool cap and tunnel depths up to 3, taken at reset and held
+   * - other inputs
+     - ``i_link_active``, ``i_flush``, ``i_desc_valid`` and the rate write
+       request of the stage are free. A flush also clears the wire, the
+       receiver and the returned counts, as a peer reset does.
+
+.. list-table:: Properties
+   :header-rows: 1
+
+   * - property
+     - meaning
+   * - ``*_conserved``
+     - for every class, the use the sender computes from its sent count
+       (including a grant the stage has not booked yet) equals the segments
+       on the wire, in the receiver and waiting for their credit return
+   * - ``*_bound``
+     - that sum stays within the class limit, and the pool classes together
+       stay within ``pool``, so the pool is never overcommitted
+   * - ``pool_total``
+     - the pool grant total equals the sum of the per-channel pool counts
+   * - ``*_flag(s)_sound``
+     - a set flag never shows a credit that is not there
+   * - ``pool_estimate_*``, ``pool_pending_*``, ``scan_starts_empty``
+     - the pool in use that ``bl_sched_pool`` works with is never below the
+       true figure and never above the limit, now and at the next published
+       sum
+
+Reset is applied in the first cycle only. The table is clock-gated, so the
+proof runs in SymbiYosys multiclock mode, in which one step is half a clock
+cycle. It passes by k-induction at a depth of 16 steps (8 clock cycles), so
+the result is unbounded, in about 20 s with ``smtbmc yices``. The flag and
+pool-estimate properties are the invariants that make the induction close.
+
+Three faults planted by hand in copies of the units were each caught in the
+base case within 13 steps: a stage that ignores a grant of the same channel
+in the same cycle, a pool flag that ignores the pick of its own cycle, and a
+pool count raised by reserved grants as well.
+
+The same properties, and the environment rules as assumptions, are written as
+concurrent assertions in the property module outside ``FORMAL``. Verilator
+elaborates them (``--lint-only --assert``) but no simulation drives the
+module. The proof leaves out the picker and the output stage of ``bl_sched``
+(a granted segment goes straight onto the wire, and a flush clears it), the
+tunnel data path and the rate registers. The reference count of every class
+kept by the simulation assertions of ``bl_sched`` covers the full unit in the
+top-level tests.
+
 Timing and area
 ---------------
 
@@ -361,20 +440,43 @@ data register load through ``bl_clock_gate``.
      - after
    * - generic cells (``make cells``)
      - 9,385
-     - 5,000
+     - 5,042
    * - flip-flops
      - 1,245
      - 785
-   * - ASAP7 cells, stock synthesis of the unit alone
-     - 9,102 (in the full design)
-     - 4,445
+   * - ASAP7 cells
+     - 9,102 (full ``make synth``)
+     - 4,451 (stock synthesis of the unit alone)
 
 The ASAP7 figure after the rework comes from the stock synthesis step run on
 the unit alone with the project's configuration and constraints, not from a
-full ``make synth``. No timing analysis was run on it. The unit stays above
-the 2,000 cells planned for it. The flip-flops that the ports and the
-protocol need set the floor: 208 rate bits, 88 tunnel data bits, 272 channel
-table bits (4-bit reserved and 7-bit pool counts and the 6-bit carry of 16
-channels), 48 output stage bits and 32 credit flags. Without the carry, which
-is what makes the scheduler deficit round-robin rather than weighted
-round-robin, the unit would be about 240 cells smaller.
+full ``make synth``. It contains 785 flip-flops, 35 clock gates and 377
+buffers. The unit stays above the 2,000 cells planned for it. The
+flip-flops that the ports and the protocol need set the floor: 208 rate bits,
+88 tunnel data bits, 272 channel table bits (4-bit reserved and 7-bit pool
+counts and the 6-bit carry of 16 channels), 48 output stage bits and 32 credit
+flags. Without the carry, which is what makes the scheduler deficit
+round-robin rather than weighted round-robin, the unit would be about 240
+cells smaller.
+
+OpenSTA was run on that netlist at the slow corner (RVT, SS) with ideal
+clocks and the project's port delays of 1,000 ps.
+
+.. list-table:: Pre-layout timing at 2,500 ps
+   :header-rows: 1
+
+   * - path
+     - slack
+   * - register to register (stage select into the channel table)
+     - +1,085 ps
+   * - input to register (``i_rate_wr_channel`` into the channel table)
+     - +202 ps
+   * - register to output (``o_desc_pop``)
+     - +523 ps
+   * - input to output (``i_desc_head`` to ``o_desc_pop``)
+     - -372 ps
+
+The input-to-output path takes 872 ps inside the unit. It starts at the
+descriptor registers of ``bl_segbuf`` and ends at its queue controls, so in
+the full design it is one register-to-register path of about 1,200 ps, and
+the 1,000 ps given to each side of the port is not a real budget there.

@@ -502,8 +502,7 @@ module bl_sched #(
   );
 
   always_ff @(posedge tunnel_data_clk) begin
-    tunnel_data_r <= (i_tun_req_data[HELD_WIDTH-1:0] & {HELD_WIDTH{o_tun_req_pop}})
-        | (i_tun_rsp_data[HELD_WIDTH-1:0] & {HELD_WIDTH{o_tun_rsp_pop}});
+    tunnel_data_r <= o_tun_rsp_pop ? i_tun_rsp_data[HELD_WIDTH-1:0] : i_tun_req_data[HELD_WIDTH-1:0];
   end
 
   assign o_grant_valid = valid0_r;
