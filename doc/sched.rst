@@ -14,7 +14,7 @@ carried deficit, reservation, returned credit, rate) is read through one
 shared select by a channel stage, which books each grant in the cycle after
 it and keeps a pair of registered credit flags per channel. The picker itself
 works only on those flags, the descriptor valid bits and a few pointers, so a
-pick is a short path from registers to ``o_desc_pop`` and the output stage.
+pick never waits for credit arithmetic.
 
 .. list-table::
    :header-rows: 1
@@ -124,7 +124,8 @@ discards can use those cycles.
 The pick pops the descriptor or the tunnel segment in the same cycle. The
 entry written to the output stage holds the header fields, the first region
 word and the discard flag. A tunnel segment's bytes go to one clock-gated
-register of 11 bytes, the longest tunnel segment, which is why only one
+register of ``TUNNEL_REQ_LEN`` (11) bytes, the longest tunnel segment, which
+is why only one
 tunnel segment can be in the output stage at a time. This costs nothing
 because the transmitter takes at most one tunnel segment per flit.
 
@@ -166,7 +167,7 @@ budget is set to ``RATE[c] - carry[c]`` less that segment's wire bytes
 (length + 3), and every further segment of the visit is charged its wire bytes
 in the cycle after its grant. The continue decision sees the charge of the
 segment granted in the cycle before, so a visit ends exactly when the budget
-goes negative and overdraws it by less than one segment.
+goes negative and overdraws it by at most one segment (59 bytes).
 
 The overdraw is stored per channel as ``carry[c]`` (6 bits) and taken off the
 next visit's budget. A positive leftover is dropped at the end of a visit, so
@@ -179,7 +180,7 @@ interval receive wire bytes ``S`` with
 ``|S_i / RATE_i - S_j / RATE_j| <= 1 + 59 / RATE_i + 59 / RATE_j``.
 
 The quantum is the rate itself, so a visit holds the link for at most
-``RATE[c] + 58`` wire bytes, and a round of every rated channel is at most the
+``RATE[c] + 59`` wire bytes, and a round of every rated channel is at most the
 sum of the rates plus 59 bytes per channel. A channel programmed below 59 gets
 one segment per visit and its carry stops at 63, so its share is the larger of
 its rate and one segment per round. The admission cap keeps the sum of rates
@@ -244,7 +245,6 @@ class per cycle, publishing the sum every ``NUM_CHANNELS`` cycles. Every
 sample is no newer than the present, so the pool in use is never
 underestimated, and the flag is computed with the pick of the same cycle
 counted. The tunnel flags are computed the same way from their own counts.
-The pool is never overcommitted, whatever ``i_peer_credit`` does.
 
 Channel stage
 -------------
@@ -271,8 +271,8 @@ The rescan rebuilds flags that returned credit has made stale. When seven
 cycles have passed without a rescan step, stream picks stop while the stage is
 busy, so the next cycle is free for the step. The same is done for a waiting
 ``RATE`` write. A blocked channel therefore sees its returned credit within
-about ``9 * NUM_CHANNELS`` cycles under full load and within
-``NUM_CHANNELS`` cycles when the unit is idle.
+about ``9 * NUM_CHANNELS`` cycles in the worst case, and within
+``NUM_CHANNELS`` cycles when the unit is idle and follows no channel.
 
 Flush
 -----
@@ -298,10 +298,10 @@ Admission
 
 A ``RATE`` write arrives as a pulse on ``i_rate_wr`` with the channel and the
 value, which must stay stable until ``o_rate_wr_done``. The check takes the
-first cycle in which the stage does not book a grant, which is at most one
-cycle later, and reads the old rate through the stage select. The new sum (old sum - old rate + new
-rate) is compared with ``RATE_CAP`` (5,734). If it fits, the rate register
-and the sum are written. ``o_rate_wr_done`` pulses two or three cycles after
+first cycle after the request in which the stage does not book a grant, at
+most two cycles after it, and reads the old rate through the stage select.
+The new sum (old sum - old rate + new rate) is compared with ``RATE_CAP``
+(5,734). If it fits, the rate register and the sum are written. ``o_rate_wr_done`` pulses two or three cycles after
 the request, with ``o_rate_wr_ok`` showing the result. A refused write, or a
 write to a channel at or above ``NUM_CHANNELS``, changes nothing. A new write
 must not arrive before the previous one is answered.

@@ -252,7 +252,7 @@ module bl_sched_stage #(
     end
   end
 
-  // the charge of the last grant counts, so a visit overdraws by less than one segment
+  // the charge of the last grant counts, so a visit overdraws by at most one segment
   assign o_budget_ok = charge ? !budget_run[BUDGET_WIDTH-1] : !budget_r[BUDGET_WIDTH-1];
 
   // channel table, written only for the booked grant
