@@ -408,9 +408,18 @@ in the same cycle, a pool flag that ignores the pick of its own cycle, and a
 pool count raised by reserved grants as well.
 
 The same properties, and the environment rules as assumptions, are written as
-concurrent assertions in the property module outside ``FORMAL``. Verilator
-elaborates them (``--lint-only --assert``) but no simulation drives the
-module. The proof leaves out the picker and the output stage of ``bl_sched``
+concurrent assertions in the property module outside ``FORMAL``.
+``make formal-sim``, which ``make formal`` runs, simulates them in Verilator
+with ``--assert``. The driver ``formal/tb_sched_credit.sv`` draws every
+input with ``$urandom`` on the fixed seeds 1 to 4, keeps every assumption, and
+runs 20,000 cycles per seed with phases of slow credit return that fill the
+pool. An assumption that fires fails the run as an assertion does, and a seed
+whose run makes no pool grant, no tunnel grant or no flush, or never finds
+the pool full, also fails. Each seed makes 3,300 to 4,300 stream grants, 560
+to 1,270 of them on pool credit, and 55 to 80 flushes. The first fault listed
+above fires ``reserved_flags_sound`` within 20 cycles on every seed.
+
+The proof leaves out the picker and the output stage of ``bl_sched``
 (a granted segment goes straight onto the wire, and a flush clears it), the
 tunnel data path and the rate registers. The reference count of every class
 kept by the simulation assertions of ``bl_sched`` covers the full unit in the
