@@ -83,6 +83,7 @@ module bl_rd_alloc_props (
     end
   end
 
+`ifdef FORMAL
   // pushes as the transmitter makes them
   always_comb begin
     if (!started_r) begin
@@ -118,5 +119,55 @@ module bl_rd_alloc_props (
       end
     end
   end
+`else
+  first_cycle_reset :
+  assume property (@(posedge i_clk) !started_r |-> !i_rst_n);
+  push_legal :
+  assume property (@(posedge i_clk)
+    i_push |-> push_ready && i_push_channel < 4'(CHANNELS) && i_push_len != '0
+      && i_push_len <= SEG_LEN_WIDTH'(SEG_MAX_BYTES));
+
+  for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_bank_checks
+    bank_one_winner :
+    assert property (@(posedge i_clk)
+      started_r && i_rst_n |-> (u_dut.bank_win[b] & (u_dut.bank_win[b] - 1'b1)) == '0);
+  end
+
+  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry_checks
+    granted_waiting :
+    assert property (@(posedge i_clk) started_r && i_rst_n |-> !u_dut.granted[e] || u_dut.waiting[e]);
+    granted_claims_bank :
+    assert property (@(posedge i_clk)
+      started_r && i_rst_n |-> !u_dut.granted[e] || u_dut.claim[e][u_dut.bank[e]]);
+    claim_needed :
+    assert property (@(posedge i_clk)
+      started_r && i_rst_n |-> (u_dut.claim[e] & ~u_dut.need[e]) == '0);
+    claim_reachable :
+    assert property (@(posedge i_clk) started_r && i_rst_n |-> (u_dut.claim[e] & ~reach[e]) == '0);
+    head_claims_all :
+    assert property (@(posedge i_clk)
+      started_r && i_rst_n |-> u_dut.priority_r != ENTRY_WIDTH'(e) || !u_dut.waiting[e]
+        || u_dut.claim[e] == reach[e]);
+    grant_within_four :
+    assert property (@(posedge i_clk)
+      started_r && i_rst_n |-> !(u_dut.waiting[e] && !u_dut.granted[e] && wait_r[e] == 3'd3));
+
+    for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_span
+      claim_span :
+      assert property (@(posedge i_clk)
+        started_r && i_rst_n |-> !u_dut.claim[e][b] || (u_dut.span[e][b] & ~u_dut.claim[e]) == '0);
+    end
+
+    for (genvar f = e + 1; f < ENTRIES; f++) begin : g_pair
+      claims_disjoint :
+      assert property (@(posedge i_clk)
+        started_r && i_rst_n |-> (u_dut.claim[e] & u_dut.claim[f]) == '0);
+      one_ready_per_channel :
+      assert property (@(posedge i_clk)
+        started_r && i_rst_n |-> !(u_dut.ready[e] && u_dut.ready[f]
+          && u_dut.channel_r[e] == u_dut.channel_r[f]));
+    end
+  end
+`endif
 
 endmodule

@@ -15,23 +15,27 @@ $(FORMAL_TARGETS): formal-%:
 
 # the proof properties as concurrent SVA, driven by random legal stimulus in
 # Verilator; a firing assumption fails the run as an assertion does
+FORMAL_SIMS := sched_credit rd_alloc
+FORMAL_SIM_TARGETS := $(addprefix formal-sim-,$(FORMAL_SIMS))
 FORMAL_SIM_OUT = $(abspath $(BUILD))/formal/sim
 FORMAL_SIM_SEEDS := 1 2 3 4
-SCHED_CREDIT_SIM_FILES := rtl/bl_pkg.sv rtl/bl_clock_gate.sv rtl/bl_sched_pool.sv \
+SIM_FILES_sched_credit := rtl/bl_pkg.sv rtl/bl_clock_gate.sv rtl/bl_sched_pool.sv \
   rtl/bl_sched_stage.sv formal/bl_sched_credit_props.sv formal/tb_sched_credit.sv
+SIM_FILES_rd_alloc := rtl/bl_pkg.sv rtl/bl_segbuf_rd_alloc.sv formal/bl_rd_alloc_props.sv \
+  formal/tb_rd_alloc.sv
 
-.PHONY: formal-sim
+.PHONY: formal-sim $(FORMAL_SIM_TARGETS)
 
-formal-sim:
+formal-sim: $(FORMAL_SIM_TARGETS)
+
+$(FORMAL_SIM_TARGETS): formal-sim-%:
 	@mkdir -p $(FORMAL_SIM_OUT)
 	$(VERILATOR) --binary --timing --assert -Wno-fatal -Wno-lint -Wno-style -j $(JOBS) \
-	  $(SCHED_CREDIT_SIM_FILES) --top-module tb_sched_credit --Mdir $(FORMAL_SIM_OUT)/sched_credit \
-	  -o tb_sched_credit > $(FORMAL_SIM_OUT)/sched_credit_build.log 2>&1 \
-	  || (tail -20 $(FORMAL_SIM_OUT)/sched_credit_build.log; exit 1)
+	  $(SIM_FILES_$*) --top-module tb_$* --Mdir $(FORMAL_SIM_OUT)/$* -o tb_$* \
+	  > $(FORMAL_SIM_OUT)/$*_build.log 2>&1 || (tail -20 $(FORMAL_SIM_OUT)/$*_build.log; exit 1)
 	@set -e; for s in $(FORMAL_SIM_SEEDS); do \
-	  log=$(FORMAL_SIM_OUT)/sched_credit_$$s.log; \
-	  $(FORMAL_SIM_OUT)/sched_credit/tb_sched_credit +seed=$$s > $$log 2>&1 || true; \
-	  if grep -q "^TEST PASSED" $$log; then echo "PASS sched_credit seed $$s"; \
-	  else echo "FAIL sched_credit seed $$s (log $$log)"; tail -5 $$log; exit 1; fi; \
+	  log=$(FORMAL_SIM_OUT)/$*_$$s.log; \
+	  $(FORMAL_SIM_OUT)/$*/tb_$* +seed=$$s > $$log 2>&1 || true; \
+	  if grep -q "^TEST PASSED" $$log; then echo "PASS $* seed $$s"; \
+	  else echo "FAIL $* seed $$s (log $$log)"; tail -5 $$log; exit 1; fi; \
 	done
-
