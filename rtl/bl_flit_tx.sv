@@ -68,13 +68,15 @@ module bl_flit_tx #(
 
   import bl_pkg::*;
 
-  localparam int unsigned FLITS = 4;
+  localparam int unsigned FLITS = 3;
   localparam int unsigned BUF_WIDTH = 2;
   localparam int unsigned OFFSET_WIDTH = 6;
+  localparam int unsigned RETURN_WIDTH = 3;
   localparam int unsigned HALF_BYTES = FLIT_PAYLOAD_BYTES / 2;
   localparam int unsigned HALF_WIDTH = HALF_BYTES * 8;
   localparam int unsigned HDR_LANE_BYTES = SEG_HDR_BYTES + TUNNEL_SEG_BYTES;
   localparam int unsigned INIT_CREDIT_BYTE = 13;
+  localparam int unsigned STAMP_BIT = 8 * (FLIT_HDR_BYTES + 8);
 
   typedef enum logic [2:0] {
     SRC_DATA,
@@ -106,6 +108,14 @@ module bl_flit_tx #(
   logic nak_sent_r;
   logic init_sent_r;
 
+  // slot choice
+  logic send_init;
+  logic send_data;
+  logic send_replay;
+  logic send_time;
+  logic send_ack;
+  logic start;
+
   // planner and assembly
   logic drain;
   logic hdr_write;
@@ -113,7 +123,7 @@ module bl_flit_tx #(
   logic [BUF_WIDTH-1:0] hdr_buf;
   logic [OFFSET_WIDTH-1:0] hdr_offset;
   logic [HDR_LANE_BYTES-1:0] hdr_mask;
-  logic [FLITS-1:0][OFFSET_WIDTH-1:0] ret_bytes;
+  logic [FLITS-1:0][RETURN_WIDTH-1:0] ret_words;
   logic tx_busy;
   logic tx_ready;
   logic [BUF_WIDTH-1:0] tx_buf;
@@ -128,9 +138,7 @@ module bl_flit_tx #(
 
   assign tx_busy = beat1_r && (kind_r == SRC_DATA);
 
-  bl_flit_tx_plan #(
-    .FLITS(FLITS)
-  ) u_plan (
+  bl_flit_tx_plan u_plan (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_flush          (i_flush),
@@ -154,10 +162,9 @@ module bl_flit_tx #(
     .o_hdr_tunnel     (hdr_tunnel),
     .o_hdr_buf        (hdr_buf),
     .o_hdr_offset     (hdr_offset),
-    .i_ret_bytes      (ret_bytes),
+    .i_ret_words      (ret_words),
     .i_debt           (debt_r),
-    .i_tx_busy        (tx_busy),
-    .i_tx_release     (tx_busy),
+    .i_tx_start       (send_data),
     .o_tx_ready       (tx_ready),
     .o_tx_buf         (tx_buf),
     .o_tx_pieces      (tx_pieces),
@@ -169,9 +176,7 @@ module bl_flit_tx #(
   assign hdr_mask = hdr_tunnel ? HDR_LANE_BYTES'((16'h1 << (SEG_HDR_BYTES + 32'(i_grant_hdr.length))) - 1'b1)
                                : HDR_LANE_BYTES'((1 << SEG_HDR_BYTES) - 1);
 
-  bl_flit_tx_asm #(
-    .FLITS(FLITS)
-  ) u_asm (
+  bl_flit_tx_asm u_asm (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_drain     (drain),
@@ -180,8 +185,9 @@ module bl_flit_tx #(
     .i_rd_tag    (i_rd_tag),
     .i_rd_word   (i_rd_word),
     .i_rd_bytes  (i_rd_bytes),
-    .o_ret_bytes (ret_bytes),
+    .o_ret_words (ret_words),
     .i_hdr_write (hdr_write),
+    .i_hdr_tunnel(hdr_tunnel),
     .i_hdr_buf   (hdr_buf),
     .i_hdr_offset(hdr_offset),
     .i_hdr_bytes ({i_grant_data, i_grant_hdr}),
@@ -197,8 +203,6 @@ module bl_flit_tx #(
   logic [SEQ_WIDTH-1:0] seq;
   logic window_full;
   logic window_empty;
-  logic send_data;
-  logic send_replay;
   logic link_ready;
   logic replay_pending;
   logic replay_ready;
@@ -239,10 +243,6 @@ module bl_flit_tx #(
   );
 
   // credit field
-  logic send_init;
-  logic send_ack;
-  logic send_time;
-  logic start;
   logic [CREDIT_CLASS_WIDTH-1:0] credit_class;
   logic [CREDIT_COUNT_WIDTH-1:0] credit_count;
   logic credit_news;
@@ -328,7 +328,6 @@ module bl_flit_tx #(
     logic [WAIT_WIDTH-1:0] wait_r;
     logic [TIME_WIDTH-1:0] stamp_ahead_r;
     logic sent_r;
-    logic [TIME_WIDTH-1:0] stamp_r;
     logic [HALF_BYTES-1:0][7:0] payload;
 
     // beat 0 leaves one cycle after the slot, and i_time counts every cycle
@@ -354,12 +353,6 @@ module bl_flit_tx #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (send_time) begin
-        stamp_r <= stamp_ahead_r;
-      end
-    end
-
     always_comb begin
       payload = '0;
       payload[7:0] = i_time_msg.frame_time;
@@ -371,8 +364,9 @@ module bl_flit_tx #(
     assign time_due = link_active && i_time_req;
     assign time_urgent = time_due && (wait_r == WAIT_WIDTH'(TIME_SLOT_WAIT));
     assign time_half = beat1_r ? '0 : payload;
+    // the stamp is read back from beat 0 while it is on the port
     assign o_time_sent = sent_r;
-    assign o_time_stamp = stamp_r;
+    assign o_time_stamp = data_r[STAMP_BIT+:TIME_WIDTH];
 
     // the transmit stamp is made here, not taken from the message
     /* verilator lint_off UNUSEDSIGNAL */
@@ -445,18 +439,18 @@ module bl_flit_tx #(
   end
 
   // crc across the two beats
-  logic [PHY_WIDTH-1:0] beat0;
+  logic [PHY_WIDTH-1:0] beat;
   logic [PHY_WIDTH-1:0] beat_nxt;
   logic [31:0] crc;
 
-  assign beat0 = {half, header};
-  assign beat_nxt = beat1_r ? {crc, half} : beat0;
+  assign beat = beat1_r ? {32'h0, half} : {half, header};
+  assign beat_nxt = {beat[PHY_WIDTH-1-:32] | (beat1_r ? crc : 32'h0), beat[PHY_WIDTH-33:0]};
 
   bl_flit_tx_crc u_crc (
     .i_clk       (i_clk),
     .i_beat0_load(start),
-    .i_beat0     (beat0),
-    .i_beat1     (half),
+    .i_beat1     (beat1_r),
+    .i_beat      (beat),
     .o_crc       (crc)
   );
 

@@ -1,7 +1,8 @@
 module bl_flit_tx_asm #(
-  parameter int unsigned FLITS = 4,
+  localparam int unsigned FLITS = 3,
   localparam int unsigned BUF_WIDTH = 2,
   localparam int unsigned OFFSET_WIDTH = 6,
+  localparam int unsigned RETURN_WIDTH = 3,
   localparam int unsigned HALF_BYTES = bl_pkg::FLIT_PAYLOAD_BYTES / 2,
   localparam int unsigned HDR_LANE_BYTES = bl_pkg::SEG_HDR_BYTES + bl_pkg::TUNNEL_SEG_BYTES
 ) (
@@ -14,9 +15,10 @@ module bl_flit_tx_asm #(
   input  logic [bl_pkg::SEGBUF_BANKS-1:0][bl_pkg::RD_TAG_WIDTH-1:0] i_rd_tag,
   input  logic [bl_pkg::SEGBUF_BANKS-1:0][                     2:0] i_rd_word,
   input  logic [bl_pkg::SEGBUF_BANKS-1:0][                     3:0] i_rd_bytes,
-  output logic [               FLITS-1:0][        OFFSET_WIDTH-1:0] o_ret_bytes,
+  output logic [               FLITS-1:0][        RETURN_WIDTH-1:0] o_ret_words,
 
   input logic                        i_hdr_write,
+  input logic                        i_hdr_tunnel,
   input logic [       BUF_WIDTH-1:0] i_hdr_buf,
   input logic [    OFFSET_WIDTH-1:0] i_hdr_offset,
   input logic [HDR_LANE_BYTES*8-1:0] i_hdr_bytes,
@@ -37,145 +39,149 @@ module bl_flit_tx_asm #(
   localparam int unsigned SLOTS = FLITS * FLIT_SLOTS;
   localparam int unsigned SLOT_WIDTH = $clog2(SLOTS);
   localparam int unsigned POS_WIDTH = OFFSET_WIDTH + 1;
-  localparam int unsigned HDR_SPAN = 3;
+  localparam int unsigned HDR_SPAN = 2;
+  localparam int unsigned HDR_WIDTH = SEG_HDR_BYTES * 8;
+  localparam int unsigned HALVES = 2 * FLITS;
   localparam logic [7:0] PAD_BYTE = {3'b000, CH_PAD};
 
-  function automatic logic [SLOT_WIDTH-1:0] slot_wrap(input logic [SLOT_WIDTH:0] slot);
-    return (slot >= (SLOT_WIDTH + 1)'(SLOTS)) ? SLOT_WIDTH'(slot - (SLOT_WIDTH + 1)'(SLOTS))
-                                              : slot[SLOT_WIDTH-1:0];
+  typedef logic [SLOTS-1:0] slot_map_t;
+
+  function automatic slot_map_t rotate_up(input slot_map_t map);
+    return {map[SLOTS-2:0], map[SLOTS-1]};
   endfunction
 
-  function automatic logic [BUF_WIDTH-1:0] buf_step(input logic [BUF_WIDTH-1:0] index,
-                                                    input logic step);
-    logic [BUF_WIDTH:0] sum;
-    sum = {1'b0, index} + (BUF_WIDTH + 1)'(step);
-    return (sum >= (BUF_WIDTH + 1)'(FLITS)) ? BUF_WIDTH'(sum - (BUF_WIDTH + 1)'(FLITS)) : sum[BUF_WIDTH-1:0];
+  // slot of a payload offset, counted from the start of buffer 0
+  function automatic slot_map_t slot_of(input logic [BUF_WIDTH-1:0] buf_index,
+                                        input logic [SLOT_WIDTH-1:0] slot_in_flit);
+    logic [SLOT_WIDTH:0] slot;
+    slot = (SLOT_WIDTH + 1)'(slot_in_flit) + (SLOT_WIDTH + 1)'(buf_index) * (SLOT_WIDTH + 1)'(FLIT_SLOTS);
+    if (slot >= (SLOT_WIDTH + 1)'(SLOTS)) begin
+      slot = slot - (SLOT_WIDTH + 1)'(SLOTS);
+    end
+    return slot_map_t'(1) << slot;
   endfunction
 
-  // returned words rotated once by their byte offset, wrapped bytes go to the next slot
-  logic [LANES-1:0][SLOT_WIDTH-1:0] lane_slot;
-  logic [LANES-1:0][SLOT_WIDTH-1:0] lane_slot_hi;
-  logic [LANES-1:0][2*SLOT_BYTES-1:0] lane_mask;
-  logic [LANES-1:0][SLOT_BYTES-1:0][7:0] lane_data;
-  logic [LANES-1:0][BUF_WIDTH-1:0] lane_buf_lo;
-  logic [LANES-1:0][BUF_WIDTH-1:0] lane_buf_hi;
-  logic [LANES-1:0][3:0] lane_count_lo;
-  logic [LANES-1:0][3:0] lane_count_hi;
+  function automatic logic [BUF_WIDTH-1:0] buf_after(input logic [BUF_WIDTH-1:0] index);
+    return (index == BUF_WIDTH'(FLITS - 1)) ? '0 : index + 1'b1;
+  endfunction
+
+  // byte rotation toward higher bytes, in three mux stages
+  function automatic logic [SLOT_BYTES*8-1:0] rotate_bytes(input logic [SLOT_BYTES*8-1:0] data,
+                                                           input logic [2:0] shift);
+    if (shift[0]) data = {data[55:0], data[63:56]};
+    if (shift[1]) data = {data[47:0], data[63:48]};
+    if (shift[2]) data = {data[31:0], data[63:32]};
+    return data;
+  endfunction
+
+  // read lanes: each word is rotated once and lands in two neighbouring slots
   logic [LANES-1:0] lane_valid;
+  slot_map_t [LANES-1:0] lane_lo;
+  slot_map_t [LANES-1:0] lane_hi;
+  logic [LANES-1:0][SLOT_BYTES-1:0] lane_mask_lo;
+  logic [LANES-1:0][SLOT_BYTES-1:0] lane_mask_hi;
+  logic [LANES-1:0][SLOT_BYTES-1:0][7:0] lane_data;
+  logic [LANES-1:0][BUF_WIDTH-1:0] lane_buf;
 
   assign lane_valid = i_rd_valid & ~{LANES{i_drain}};
 
   always_comb begin
     for (int l = 0; l < LANES; l++) begin
-      logic [BUF_WIDTH-1:0] buf_index;
+      logic [BUF_WIDTH-1:0] tag_buf;
       logic [POS_WIDTH-1:0] pos;
-      logic [3:0] slot_in_flit;
       logic [2:0] shift;
       logic [SLOT_BYTES-1:0] keep;
-      buf_index = i_rd_tag[l][RD_TAG_WIDTH-1-:BUF_WIDTH];
+      logic [2*SLOT_BYTES-1:0] mask;
+
+      tag_buf = i_rd_tag[l][OFFSET_WIDTH+:BUF_WIDTH];
       pos = POS_WIDTH'(i_rd_tag[l][OFFSET_WIDTH-1:0]) + {i_rd_word[l], 3'b000};
-      slot_in_flit = pos[POS_WIDTH-1:3];
       shift = pos[2:0];
-      lane_slot[l] = slot_wrap((SLOT_WIDTH + 1)'(buf_index) * (SLOT_WIDTH + 1)'(FLIT_SLOTS)
-                               + (SLOT_WIDTH + 1)'(slot_in_flit));
-      lane_slot_hi[l] = slot_wrap({1'b0, lane_slot[l]} + 1'b1);
+      lane_buf[l] = (pos >= POS_WIDTH'(FLIT_PAYLOAD_BYTES)) ? buf_after(tag_buf) : tag_buf;
+      lane_lo[l] = slot_of(tag_buf, SLOT_WIDTH'(pos[POS_WIDTH-1:3]));
+      lane_hi[l] = rotate_up(lane_lo[l]);
       keep = SLOT_BYTES'((16'h1 << i_rd_bytes[l]) - 1'b1);
-      lane_mask[l] = {8'h00, keep} << shift;
-      lane_data[l] = (i_rd_data[l] << {shift, 3'b000}) | (i_rd_data[l] >> (7'd64 - {1'b0, shift, 3'b000}));
-      lane_buf_lo[l] = buf_step(buf_index, slot_in_flit >= 4'(FLIT_SLOTS));
-      lane_buf_hi[l] = buf_step(buf_index, slot_in_flit >= 4'(FLIT_SLOTS - 1));
-      lane_count_lo[l] = '0;
-      lane_count_hi[l] = '0;
-      for (int j = 0; j < SLOT_BYTES; j++) begin
-        lane_count_lo[l] = lane_count_lo[l] + 4'(lane_mask[l][j]);
-        lane_count_hi[l] = lane_count_hi[l] + 4'(lane_mask[l][SLOT_BYTES+j]);
-      end
+      mask = (2 * SLOT_BYTES)'(keep) << shift;
+      lane_mask_lo[l] = mask[SLOT_BYTES-1:0];
+      lane_mask_hi[l] = mask[2*SLOT_BYTES-1:SLOT_BYTES];
+      lane_data[l] = rotate_bytes(i_rd_data[l], shift);
     end
   end
 
-  // bytes landed per flit buffer
+  // words returned per flit buffer, counted where their first byte lands
   always_comb begin
     for (int f = 0; f < FLITS; f++) begin
-      o_ret_bytes[f] = '0;
+      o_ret_words[f] = '0;
       for (int l = 0; l < LANES; l++) begin
-        if (lane_valid[l] && lane_buf_lo[l] == BUF_WIDTH'(f)) begin
-          o_ret_bytes[f] = o_ret_bytes[f] + OFFSET_WIDTH'(lane_count_lo[l]);
-        end
-        if (lane_valid[l] && lane_buf_hi[l] == BUF_WIDTH'(f)) begin
-          o_ret_bytes[f] = o_ret_bytes[f] + OFFSET_WIDTH'(lane_count_hi[l]);
-        end
+        o_ret_words[f] = o_ret_words[f] + RETURN_WIDTH'(lane_valid[l] && lane_buf[l] == BUF_WIDTH'(f));
       end
     end
   end
 
-  // segment header lane over three slots; the first and third never share a byte position,
-  // so they are folded into one source
-  logic [SLOT_WIDTH-1:0] hdr_slot[HDR_SPAN];
-  logic [HDR_SPAN*SLOT_BYTES-1:0] hdr_mask;
-  logic [HDR_SPAN*SLOT_BYTES*8-1:0] hdr_data;
-  logic [SLOT_BYTES-1:0][7:0] hdr_outer;
-  logic [SLOT_BYTES-1:0][7:0] hdr_middle;
+  // Header lane over two slots. A tunnel segment starts a flit, so only the
+  // 3-byte stream header is shifted within a slot. A header never crosses a
+  // flit, so its two slots differ in parity: even slots take one bus and odd
+  // slots the other, and a buffer byte sees one header source.
+  slot_map_t [HDR_SPAN-1:0] hdr_slot;
+  logic [HDR_SPAN-1:0][SLOT_BYTES-1:0] hdr_mask;
+  logic [SLOT_BYTES-1:0][7:0] hdr_even;
+  logic [SLOT_BYTES-1:0][7:0] hdr_odd;
 
   always_comb begin
-    logic [HDR_LANE_BYTES-1:0][7:0] kept;
-    hdr_slot[0] = slot_wrap((SLOT_WIDTH + 1)'(i_hdr_buf) * (SLOT_WIDTH + 1)'(FLIT_SLOTS)
-                            + (SLOT_WIDTH + 1)'(i_hdr_offset[OFFSET_WIDTH-1:3]));
-    for (int k = 1; k < HDR_SPAN; k++) begin
-      hdr_slot[k] = slot_wrap({1'b0, hdr_slot[k-1]} + 1'b1);
-    end
-    for (int i = 0; i < HDR_LANE_BYTES; i++) begin
-      kept[i] = i_hdr_mask[i] ? i_hdr_bytes[8*i+:8] : 8'h00;
-    end
-    hdr_mask   = (HDR_SPAN * SLOT_BYTES)'(i_hdr_mask) << i_hdr_offset[2:0];
-    hdr_data   = (HDR_SPAN * SLOT_BYTES * 8)'(kept) << {i_hdr_offset[2:0], 3'b000};
-    hdr_outer  = hdr_data[SLOT_BYTES*8-1:0] | hdr_data[2*SLOT_BYTES*8+:SLOT_BYTES*8];
-    hdr_middle = hdr_data[SLOT_BYTES*8+:SLOT_BYTES*8];
-  end
+    logic [HDR_SPAN*SLOT_BYTES-1:0][7:0] window;
+    logic [HDR_SPAN*SLOT_BYTES-1:0] mask;
+    slot_map_t first_slot;
+    logic first_odd;
 
-  // slot decode
-  logic [LANES-1:0][SLOTS-1:0] hit_lo;
-  logic [LANES-1:0][SLOTS-1:0] hit_hi;
-  logic [HDR_SPAN-1:0][SLOTS-1:0] hit_hdr;
-
-  always_comb begin
-    for (int s = 0; s < SLOTS; s++) begin
-      for (int l = 0; l < LANES; l++) begin
-        hit_lo[l][s] = lane_valid[l] && lane_slot[l] == SLOT_WIDTH'(s);
-        hit_hi[l][s] = lane_valid[l] && lane_slot_hi[l] == SLOT_WIDTH'(s);
-      end
-      for (int k = 0; k < HDR_SPAN; k++) begin
-        hit_hdr[k][s] = i_hdr_write && hdr_slot[k] == SLOT_WIDTH'(s);
+    if (i_hdr_tunnel) begin
+      mask = (HDR_SPAN * SLOT_BYTES)'(i_hdr_mask);
+      window = (HDR_SPAN * SLOT_BYTES * 8)'(i_hdr_bytes);
+    end else begin
+      mask = (HDR_SPAN * SLOT_BYTES)'((1 << SEG_HDR_BYTES) - 1) << i_hdr_offset[2:0];
+      window = '0;
+      for (int r = 0; r < SLOT_BYTES; r++) begin
+        if (i_hdr_offset[2:0] == 3'(r)) begin
+          window[r+:SEG_HDR_BYTES] = i_hdr_bytes[HDR_WIDTH-1:0];
+        end
       end
     end
+    first_slot = i_hdr_write ? slot_of(i_hdr_buf, SLOT_WIDTH'(i_hdr_offset[OFFSET_WIDTH-1:3])) : '0;
+    hdr_slot[0] = first_slot;
+    hdr_slot[1] = rotate_up(first_slot);
+    hdr_mask = mask;
+    first_odd = i_hdr_offset[3] ^ i_hdr_buf[0];
+    hdr_even = first_odd ? window[SLOT_BYTES+:SLOT_BYTES] : window[0+:SLOT_BYTES];
+    hdr_odd = first_odd ? window[0+:SLOT_BYTES] : window[SLOT_BYTES+:SLOT_BYTES];
   end
 
-  // byte write enables and data, six sources per byte
+  // byte selects, five sources per byte
   logic [SLOTS-1:0][SLOT_BYTES-1:0] byte_en;
   logic [SLOTS-1:0][SLOT_BYTES-1:0][7:0] byte_data;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int j = 0; j < SLOT_BYTES; j++) begin
-        logic outer_sel;
-        logic middle_sel;
+        logic hdr_sel;
+        byte_en[s][j] = 1'b0;
         byte_data[s][j] = '0;
-        byte_en[s][j]   = 1'b0;
         for (int l = 0; l < LANES; l++) begin
           logic lane_sel;
-          lane_sel = (hit_lo[l][s] && lane_mask[l][j]) || (hit_hi[l][s] && lane_mask[l][SLOT_BYTES+j]);
+          lane_sel = lane_valid[l] && ((lane_lo[l][s] && lane_mask_lo[l][j])
+              || (lane_hi[l][s] && lane_mask_hi[l][j]));
           byte_en[s][j] = byte_en[s][j] || lane_sel;
           byte_data[s][j] = byte_data[s][j] | ({8{lane_sel}} & lane_data[l][j]);
         end
-        outer_sel = (hit_hdr[0][s] && hdr_mask[j]) || (hit_hdr[2][s] && hdr_mask[2*SLOT_BYTES+j]);
-        middle_sel = hit_hdr[1][s] && hdr_mask[SLOT_BYTES+j];
-        byte_en[s][j] = byte_en[s][j] || outer_sel || middle_sel;
-        byte_data[s][j] = byte_data[s][j] | ({8{outer_sel}} & hdr_outer[j]) | ({8{middle_sel}} & hdr_middle[j]);
+        hdr_sel = 1'b0;
+        for (int k = 0; k < HDR_SPAN; k++) begin
+          hdr_sel = hdr_sel || (hdr_slot[k][s] && hdr_mask[k][j]);
+        end
+        byte_en[s][j] = byte_en[s][j] || hdr_sel;
+        byte_data[s][j] = byte_data[s][j] | ({8{hdr_sel}} & ((s % 2 == 0) ? hdr_even[j] : hdr_odd[j]));
       end
     end
   end
 
   // storage, one clock gate per byte
-  logic [SLOTS*SLOT_BYTES-1:0][7:0] ring_bytes;
+  logic [SLOTS*SLOT_BYTES-1:0][7:0] buf_bytes;
 
   for (genvar s = 0; s < SLOTS; s++) begin : g_slot
     for (genvar j = 0; j < SLOT_BYTES; j++) begin : g_byte
@@ -193,27 +199,24 @@ module bl_flit_tx_asm #(
         byte_r <= byte_data[s][j];
       end
 
-      assign ring_bytes[s*SLOT_BYTES+j] = byte_r;
+      assign buf_bytes[s*SLOT_BYTES+j] = byte_r;
     end
   end
 
-  // half-flit read with padding
+  // half-flit read; the selects carry the padding so each byte is one and-or
   always_comb begin
     for (int i = 0; i < HALF_BYTES; i++) begin
       logic [OFFSET_WIDTH-1:0] pos;
+      logic [HALVES-1:0] select;
       logic [7:0] value;
-      pos   = OFFSET_WIDTH'(i) + (i_rd_half ? OFFSET_WIDTH'(HALF_BYTES) : '0);
-      value = '0;
-      for (int f = 0; f < FLITS; f++) begin
-        if (i_rd_buf == BUF_WIDTH'(f)) begin
-          value = i_rd_half ? ring_bytes[f*FLIT_PAYLOAD_BYTES+HALF_BYTES+i]
-                            : ring_bytes[f*FLIT_PAYLOAD_BYTES+i];
-        end
+
+      pos = OFFSET_WIDTH'(i) + (i_rd_half ? OFFSET_WIDTH'(HALF_BYTES) : '0);
+      for (int h = 0; h < HALVES; h++) begin
+        select[h] = (i_rd_buf == BUF_WIDTH'(h / 2)) && (i_rd_half == 1'(h % 2)) && (pos < i_rd_end);
       end
-      if (pos == i_rd_end && i_rd_pad) begin
-        value = PAD_BYTE;
-      end else if (pos >= i_rd_end) begin
-        value = '0;
+      value = (i_rd_pad && pos == i_rd_end) ? PAD_BYTE : 8'h00;
+      for (int h = 0; h < HALVES; h++) begin
+        value = value | ({8{select[h]}} & buf_bytes[h*HALF_BYTES+i]);
       end
       o_half[8*i+:8] = value;
     end
@@ -221,17 +224,18 @@ module bl_flit_tx_asm #(
 
 `ifndef SYNTHESIS
   logic [SLOTS-1:0][SLOT_BYTES-1:0] byte_writers_over;
+
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
       for (int j = 0; j < SLOT_BYTES; j++) begin
         int unsigned writers;
         writers = 0;
         for (int l = 0; l < LANES; l++) begin
-          writers += int'(hit_lo[l][s] && lane_mask[l][j]);
-          writers += int'(hit_hi[l][s] && lane_mask[l][SLOT_BYTES+j]);
+          writers += int'(lane_valid[l] && lane_lo[l][s] && lane_mask_lo[l][j]);
+          writers += int'(lane_valid[l] && lane_hi[l][s] && lane_mask_hi[l][j]);
         end
         for (int k = 0; k < HDR_SPAN; k++) begin
-          writers += int'(hit_hdr[k][s] && hdr_mask[SLOT_BYTES*k+j]);
+          writers += int'(hdr_slot[k][s] && hdr_mask[k][j]);
         end
         byte_writers_over[s][j] = writers > 1;
       end
@@ -240,6 +244,9 @@ module bl_flit_tx_asm #(
 
   one_writer_per_byte :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) byte_writers_over == '0);
+  header_in_payload :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      i_hdr_write |-> 32'(i_hdr_offset) + 32'($countones(i_hdr_mask)) <= FLIT_PAYLOAD_BYTES);
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
     return_bytes_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

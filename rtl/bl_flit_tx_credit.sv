@@ -15,53 +15,73 @@ module bl_flit_tx_credit (
   import bl_pkg::*;
 
   localparam int unsigned CLASSES = NUM_CREDIT_CLASSES;
+  localparam int unsigned STEP_WIDTH = 3;
   localparam logic [CREDIT_CLASS_WIDTH-1:0] LAST_CLASS = CREDIT_CLASS_WIDTH'(CLASSES - 1);
 
-  credit_vec_t sent_r;
-  logic [CLASSES-1:0] changed_r;
+  // A count moves by less than 2^STEP_WIDTH per cycle, so its low bits show
+  // every change. A changed class stays dirty until a header or a full vector
+  // carries it.
+  logic [CLASSES-1:0][STEP_WIDTH-1:0] low_r;
+  logic [CLASSES-1:0] dirty_r;
+  logic [CLASSES-1:0] dirty_nxt;
+  logic [CLASSES-1:0] sent_map;
   logic [CREDIT_CLASS_WIDTH-1:0] class_r;
   logic [CREDIT_CLASS_WIDTH-1:0] class_nxt;
-  logic [CREDIT_CLASS_WIDTH-1:0] last_r;
 
-  // counts last put on the wire
+  always_comb begin
+    sent_map = '0;
+    if (i_sent_all) begin
+      sent_map = '1;
+    end else if (i_sent_one) begin
+      sent_map[class_r] = 1'b1;
+    end
+    for (int c = 0; c < CLASSES; c++) begin
+      dirty_nxt[c] = !sent_map[c]
+          && (dirty_r[c] || i_local_credit[c][STEP_WIDTH-1:0] != low_r[c]);
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      sent_r <= '0;
-      changed_r <= '0;
-      last_r <= LAST_CLASS;
+      dirty_r <= '0;
     end else begin
-      if (i_sent_all) begin
-        sent_r <= i_local_credit;
-      end else if (i_sent_one) begin
-        sent_r[class_r] <= i_local_credit[class_r];
-      end
-      for (int c = 0; c < CLASSES; c++) begin
-        changed_r[c] <= i_local_credit[c] != sent_r[c];
-      end
-      if (i_sent_one || i_sent_all) begin
-        last_r <= class_r;
+      dirty_r <= dirty_nxt;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CLASSES; c++) begin
+      if (!i_rst_n) begin
+        low_r[c] <= '0;
+      end else begin
+        low_r[c] <= i_local_credit[c][STEP_WIDTH-1:0];
       end
     end
   end
 
-  // next changed class after the last one sent, else round-robin
+  // next dirty class after the one now offered, else the next class in order
   always_comb begin
+    logic [CLASSES-1:0] above;
     logic found_above;
     logic found_any;
     logic [CREDIT_CLASS_WIDTH-1:0] first_above;
     logic [CREDIT_CLASS_WIDTH-1:0] first_any;
+
+    for (int c = 0; c < CLASSES; c++) begin
+      above[c] = dirty_r[c] && CREDIT_CLASS_WIDTH'(c) > class_r;
+    end
     found_above = 1'b0;
-    found_any   = 1'b0;
+    found_any = 1'b0;
     first_above = '0;
-    first_any   = '0;
+    first_any = '0;
     for (int c = CLASSES - 1; c >= 0; c--) begin
-      if (changed_r[c] && CREDIT_CLASS_WIDTH'(c) != last_r) begin
+      if (above[c]) begin
+        found_above = 1'b1;
+        first_above = CREDIT_CLASS_WIDTH'(c);
+      end
+      if (dirty_r[c]) begin
         found_any = 1'b1;
         first_any = CREDIT_CLASS_WIDTH'(c);
-        if (CREDIT_CLASS_WIDTH'(c) > last_r) begin
-          found_above = 1'b1;
-          first_above = CREDIT_CLASS_WIDTH'(c);
-        end
       end
     end
     if (found_above) begin
@@ -69,26 +89,39 @@ module bl_flit_tx_credit (
     end else if (found_any) begin
       class_nxt = first_any;
     end else begin
-      class_nxt = (last_r == LAST_CLASS) ? '0 : last_r + 1'b1;
+      class_nxt = (class_r == LAST_CLASS) ? '0 : class_r + 1'b1;
     end
   end
 
+  // the offered class moves on only when a flit has carried it
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       class_r <= '0;
-    end else begin
+    end else if (i_sent_one || i_sent_all || !dirty_r[class_r]) begin
       class_r <= class_nxt;
     end
   end
 
   assign o_class = class_r;
   assign o_count = i_local_credit[class_r];
-  assign o_news  = changed_r != '0;
+  assign o_news  = dirty_r != '0;
 
 `ifndef SYNTHESIS
+  credit_vec_t credit_prev_r;
+  logic flush_r;
+
+  always_ff @(posedge i_clk) begin
+    credit_prev_r <= i_local_credit;
+    flush_r <= i_flush;
+  end
+
   class_in_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      class_r <= LAST_CLASS && last_r <= LAST_CLASS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) class_r <= LAST_CLASS);
+  for (genvar c = 0; c < CLASSES; c++) begin : g_class_check
+    credit_step_small :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush || flush_r)
+        CREDIT_COUNT_WIDTH'(i_local_credit[c] - credit_prev_r[c]) < CREDIT_COUNT_WIDTH'(1 << STEP_WIDTH));
+  end
 `endif
 
 endmodule

@@ -1,8 +1,9 @@
 module bl_flit_tx_plan #(
-  parameter int unsigned FLITS = 4,
   parameter int unsigned DRAIN_CYCLES = 4,
+  localparam int unsigned FLITS = 3,
   localparam int unsigned BUF_WIDTH = 2,
-  localparam int unsigned OFFSET_WIDTH = 6
+  localparam int unsigned OFFSET_WIDTH = 6,
+  localparam int unsigned RETURN_WIDTH = 3
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -30,11 +31,10 @@ module bl_flit_tx_plan #(
   output logic                                      o_hdr_tunnel,
   output logic [   BUF_WIDTH-1:0]                   o_hdr_buf,
   output logic [OFFSET_WIDTH-1:0]                   o_hdr_offset,
-  input  logic [       FLITS-1:0][OFFSET_WIDTH-1:0] i_ret_bytes,
+  input  logic [       FLITS-1:0][RETURN_WIDTH-1:0] i_ret_words,
 
   input  logic [             1:0] i_debt,
-  input  logic                    i_tx_busy,
-  input  logic                    i_tx_release,
+  input  logic                    i_tx_start,
   output logic                    o_tx_ready,
   output logic [   BUF_WIDTH-1:0] o_tx_buf,
   output logic [             1:0] o_tx_pieces,
@@ -47,7 +47,10 @@ module bl_flit_tx_plan #(
 
   localparam int unsigned PAYLOAD = FLIT_PAYLOAD_BYTES;
   localparam int unsigned FILL_WIDTH = OFFSET_WIDTH + 1;
+  localparam int unsigned PEND_WIDTH = 4;
+  localparam int unsigned WORDS_WIDTH = 3;
   localparam int unsigned DRAIN_WIDTH = $clog2(DRAIN_CYCLES + 1);
+  localparam int unsigned SLOT_SHIFT = 3;
   localparam logic [BUF_WIDTH-1:0] LAST_BUF = BUF_WIDTH'(FLITS - 1);
 
   // flit buffer state
@@ -55,20 +58,19 @@ module bl_flit_tx_plan #(
   logic [FLITS-1:0] used_nxt;
   logic [FLITS-1:0] closed_r;
   logic [FLITS-1:0] closed_nxt;
-  logic [FLITS-1:0][OFFSET_WIDTH-1:0] pend_r;
-  logic [FLITS-1:0][OFFSET_WIDTH-1:0] pend_nxt;
+  logic [FLITS-1:0][PEND_WIDTH-1:0] pend_r;
+  logic [FLITS-1:0][PEND_WIDTH-1:0] pend_nxt;
   logic [FLITS-1:0][1:0] pieces_r;
   logic [FLITS-1:0][1:0] pieces_nxt;
   logic [FLITS-1:0][OFFSET_WIDTH-1:0] end_r;
   logic [FLITS-1:0][OFFSET_WIDTH-1:0] end_nxt;
-  logic [FLITS-1:0] pad_r;
-  logic [FLITS-1:0] pad_nxt;
 
   // open flit
   logic open_r;
   logic open_nxt;
   logic [BUF_WIDTH-1:0] cur_r;
   logic [BUF_WIDTH-1:0] cur_nxt;
+  logic [BUF_WIDTH-1:0] next_buf;
   logic [OFFSET_WIDTH-1:0] fill_r;
   logic [OFFSET_WIDTH-1:0] fill_nxt;
   logic [1:0] open_pieces_r;
@@ -84,7 +86,7 @@ module bl_flit_tx_plan #(
   logic [DRAIN_WIDTH-1:0] drain_count_r;
   logic [DRAIN_WIDTH-1:0] drain_count_nxt;
 
-  function automatic logic [BUF_WIDTH-1:0] next_buf(input logic [BUF_WIDTH-1:0] index);
+  function automatic logic [BUF_WIDTH-1:0] buf_after(input logic [BUF_WIDTH-1:0] index);
     return (index == LAST_BUF) ? '0 : index + 1'b1;
   endfunction
 
@@ -94,17 +96,31 @@ module bl_flit_tx_plan #(
     return (sum > 3'd2) ? 2'(sum - 3'd2) : 2'd0;
   endfunction
 
-  // debt ahead of the open flit, as if every closed flit went back to back
+  assign next_buf = buf_after(cur_r);
+
+  // debt ahead of the open flit, as if the closed flits went back to back;
+  // a flit starting this cycle is not yet in i_debt
   logic [1:0] debt_before;
   always_comb begin
     logic [BUF_WIDTH-1:0] index;
     debt_before = i_debt;
     index = tx_ptr_r;
     for (int i = 0; i < FLITS; i++) begin
-      if (used_r[index] && closed_r[index] && !(i == 0 && i_tx_busy)) begin
+      if (used_r[index] && closed_r[index]) begin
         debt_before = debt_after(debt_before, pieces_r[index]);
       end
-      index = next_buf(index);
+      index = buf_after(index);
+    end
+  end
+
+  // A buffer is free again in the cycle its flit starts. Its beat 1 is read in
+  // the next cycle, which is safe because a header placed in a buffer that is
+  // not open starts at offset 0, and read data lands two cycles after a grant.
+  logic [FLITS-1:0] buf_free;
+
+  always_comb begin
+    for (int f = 0; f < FLITS; f++) begin
+      buf_free[f] = !used_r[f] || (i_tx_start && tx_ptr_r == BUF_WIDTH'(f));
     end
   end
 
@@ -134,22 +150,14 @@ module bl_flit_tx_plan #(
   assign straddle = data_end > FILL_WIDTH'(PAYLOAD);
   assign piece_ok = (base_pieces < 2'(MAX_PIECES_PER_FLIT))
       && ({1'b0, debt_before} + {1'b0, base_pieces} <= 3'd2);
-  // a buffer sending its beat 1 can be planned into in the same cycle
-  logic [FLITS-1:0] buf_free;
-  always_comb begin
-    for (int f = 0; f < FLITS; f++) begin
-      buf_free[f] = !used_r[f] || (i_tx_release && tx_ptr_r == BUF_WIDTH'(f));
-    end
-  end
-
   assign room_ok = open_r || buf_free[cur_r];
-  assign next_ok = buf_free[next_buf(cur_r)];
+  assign next_ok = buf_free[next_buf];
   assign push_needed = (grant_len != '0) && (i_grant_discard || !grant_tunnel);
 
   always_comb begin
     fits = room_ok && piece_ok;
     if (grant_tunnel) begin
-      fits = fits && !(open_r && tunnel_r) && !straddle;
+      fits = fits && !open_r;
     end else if (straddle) begin
       fits = fits && next_ok;
     end
@@ -162,18 +170,18 @@ module bl_flit_tx_plan #(
   assign take_stream = take && !i_grant_discard;
   assign o_grant_tunnel_ok = !(open_r && tunnel_r) && !drain_r;
 
-  // a partly filled flit is closed as soon as it is the oldest and nothing joins it this cycle,
-  // or when the waiting grant cannot join it for its piece count, debt or tunnel rule
+  // A partly filled flit is closed once it is the oldest and nothing joins it
+  // this cycle, or when the waiting grant cannot join it. Tunnel segments open
+  // a flit of their own at offset 0, which keeps their data off the byte shift
+  // of the header lane.
   always_comb begin
     close_open = 1'b0;
     if (open_r && !take_stream) begin
       if (cur_r == tx_ptr_r) begin
         close_open = 1'b1;
       end
-      if (i_grant_valid && !i_grant_discard && !drain_r) begin
-        if (!piece_ok || (grant_tunnel && (tunnel_r || straddle))) begin
-          close_open = 1'b1;
-        end
+      if (i_grant_valid && !i_grant_discard && !drain_r && (!piece_ok || grant_tunnel)) begin
+        close_open = 1'b1;
       end
     end
   end
@@ -184,7 +192,7 @@ module bl_flit_tx_plan #(
   assign o_rd_push_word = i_grant_word;
   assign o_rd_push_len = grant_len;
   assign o_rd_push_discard = i_grant_discard;
-  assign o_rd_push_tag = {cur_r, data_start[OFFSET_WIDTH-1:0]};
+  assign o_rd_push_tag = RD_TAG_WIDTH'({cur_r, data_start[OFFSET_WIDTH-1:0]});
 
   // segment header write
   assign o_hdr_write = take_stream;
@@ -192,20 +200,25 @@ module bl_flit_tx_plan #(
   assign o_hdr_buf = cur_r;
   assign o_hdr_offset = base_fill;
 
-  // planning step
-  logic [OFFSET_WIDTH-1:0] bytes_here;
-  logic [OFFSET_WIDTH-1:0] bytes_next;
+  // Words are counted in the buffer that holds their first byte. A word that
+  // spills into the next buffer lands before the buffer it is counted in is
+  // complete, and buffers are sent in order.
+  logic [WORDS_WIDTH-1:0] words_all;
+  logic [WORDS_WIDTH-1:0] words_here;
+  logic [WORDS_WIDTH-1:0] words_next;
   logic [FILL_WIDTH-1:0] carry_fill;
   logic [1:0] new_pieces;
   logic more_ok;
 
   always_comb begin
+    words_all = (grant_tunnel || grant_len == '0) ? '0
+        : WORDS_WIDTH'((grant_len - 1'b1) >> SLOT_SHIFT) + 1'b1;
     if (straddle) begin
-      bytes_here = OFFSET_WIDTH'(FILL_WIDTH'(PAYLOAD) - data_start);
+      words_here = WORDS_WIDTH'(PAYLOAD >> SLOT_SHIFT) - WORDS_WIDTH'(data_start >> SLOT_SHIFT);
     end else begin
-      bytes_here = grant_len;
+      words_here = words_all;
     end
-    bytes_next = grant_len - bytes_here;
+    words_next = words_all - words_here;
     carry_fill = data_end - FILL_WIDTH'(PAYLOAD);
     new_pieces = base_pieces + 1'b1;
     more_ok = (new_pieces < 2'(MAX_PIECES_PER_FLIT))
@@ -217,7 +230,6 @@ module bl_flit_tx_plan #(
     closed_nxt = closed_r;
     pieces_nxt = pieces_r;
     end_nxt = end_r;
-    pad_nxt = pad_r;
     open_nxt = open_r;
     cur_nxt = cur_r;
     fill_nxt = fill_r;
@@ -225,57 +237,53 @@ module bl_flit_tx_plan #(
     tunnel_nxt = tunnel_r;
     tx_ptr_nxt = tx_ptr_r;
 
-    // returned bytes
+    // returned words
     for (int f = 0; f < FLITS; f++) begin
-      pend_nxt[f] = pend_r[f] - i_ret_bytes[f];
+      pend_nxt[f] = pend_r[f] - PEND_WIDTH'(i_ret_words[f]);
     end
 
-    if (i_tx_release && used_r[tx_ptr_r] && closed_r[tx_ptr_r]) begin
+    if (i_tx_start) begin
       used_nxt[tx_ptr_r] = 1'b0;
       closed_nxt[tx_ptr_r] = 1'b0;
-      tx_ptr_nxt = next_buf(tx_ptr_r);
+      tx_ptr_nxt = buf_after(tx_ptr_r);
     end
 
     if (close_open) begin
       closed_nxt[cur_r] = 1'b1;
       pieces_nxt[cur_r] = open_pieces_r;
       end_nxt[cur_r] = fill_r;
-      pad_nxt[cur_r] = 1'b1;
       open_nxt = 1'b0;
-      cur_nxt = next_buf(cur_r);
+      cur_nxt = next_buf;
     end
 
     if (take_stream) begin
       used_nxt[cur_r] = 1'b1;
-      pend_nxt[cur_r] = pend_nxt[cur_r] + (grant_tunnel ? '0 : bytes_here);
+      pend_nxt[cur_r] = pend_nxt[cur_r] + PEND_WIDTH'(words_here);
       if (straddle) begin
         closed_nxt[cur_r] = 1'b1;
         pieces_nxt[cur_r] = new_pieces;
         end_nxt[cur_r] = OFFSET_WIDTH'(PAYLOAD);
-        pad_nxt[cur_r] = 1'b0;
-        used_nxt[next_buf(cur_r)] = 1'b1;
-        pend_nxt[next_buf(cur_r)] = pend_nxt[next_buf(cur_r)] + bytes_next;
-        cur_nxt = next_buf(cur_r);
+        used_nxt[next_buf] = 1'b1;
+        pend_nxt[next_buf] = pend_nxt[next_buf] + PEND_WIDTH'(words_next);
+        cur_nxt = next_buf;
         fill_nxt = carry_fill[OFFSET_WIDTH-1:0];
         open_pieces_nxt = 2'd1;
         tunnel_nxt = 1'b0;
         open_nxt = 1'b1;
         // the carried data can fill the next flit on its own
         if (carry_fill > FILL_WIDTH'(SEG_HDR_LAST_OFFSET)) begin
-          closed_nxt[next_buf(cur_r)] = 1'b1;
-          pieces_nxt[next_buf(cur_r)] = 2'd1;
-          end_nxt[next_buf(cur_r)] = carry_fill[OFFSET_WIDTH-1:0];
-          pad_nxt[next_buf(cur_r)] = 1'b0;
+          closed_nxt[next_buf] = 1'b1;
+          pieces_nxt[next_buf] = 2'd1;
+          end_nxt[next_buf] = carry_fill[OFFSET_WIDTH-1:0];
           open_nxt = 1'b0;
-          cur_nxt = next_buf(next_buf(cur_r));
+          cur_nxt = buf_after(next_buf);
         end
       end else if (data_end > FILL_WIDTH'(SEG_HDR_LAST_OFFSET) || !more_ok) begin
         closed_nxt[cur_r] = 1'b1;
         pieces_nxt[cur_r] = new_pieces;
         end_nxt[cur_r] = data_end[OFFSET_WIDTH-1:0];
-        pad_nxt[cur_r] = data_end <= FILL_WIDTH'(SEG_HDR_LAST_OFFSET);
         open_nxt = 1'b0;
-        cur_nxt = next_buf(cur_r);
+        cur_nxt = next_buf;
       end else begin
         fill_nxt = data_end[OFFSET_WIDTH-1:0];
         open_pieces_nxt = new_pieces;
@@ -307,7 +315,6 @@ module bl_flit_tx_plan #(
       pend_r <= '0;
       pieces_r <= '0;
       end_r <= '0;
-      pad_r <= '0;
       open_r <= 1'b0;
       cur_r <= '0;
       fill_r <= '0;
@@ -322,7 +329,6 @@ module bl_flit_tx_plan #(
       pend_r <= pend_nxt;
       pieces_r <= pieces_nxt;
       end_r <= end_nxt;
-      pad_r <= pad_nxt;
       open_r <= open_nxt;
       cur_r <= cur_nxt;
       fill_r <= fill_nxt;
@@ -336,40 +342,50 @@ module bl_flit_tx_plan #(
 
   // oldest flit to the transmitter
   assign o_tx_buf = tx_ptr_r;
-  assign o_tx_ready = used_r[tx_ptr_r] && closed_r[tx_ptr_r] && (pend_r[tx_ptr_r] == '0) && !i_tx_busy;
+  assign o_tx_ready = used_r[tx_ptr_r] && closed_r[tx_ptr_r] && (pend_r[tx_ptr_r] == '0);
   assign o_tx_pieces = pieces_r[tx_ptr_r];
   assign o_tx_end = end_r[tx_ptr_r];
-  assign o_tx_pad = pad_r[tx_ptr_r];
+  assign o_tx_pad = end_r[tx_ptr_r] <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET);
   assign o_drain = drain_r;
   assign o_idle = (used_r == '0) && !drain_r;
 
 `ifndef SYNTHESIS
   logic [FLITS-1:0] pend_over;
+
   always_comb begin
     for (int f = 0; f < FLITS; f++) begin
-      pend_over[f] = pend_r[f] > OFFSET_WIDTH'(PAYLOAD);
+      pend_over[f] = pend_r[f] > PEND_WIDTH'(SEG_WORDS_MAX + MAX_PIECES_PER_FLIT - 1);
     end
   end
 
+  buffer_index_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) cur_r <= LAST_BUF && tx_ptr_r <= LAST_BUF);
   push_only_when_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_rd_push |-> i_rd_push_ready);
   header_offset_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       o_hdr_write |-> o_hdr_offset <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET));
+  new_flit_at_zero :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      o_hdr_write && (!open_r || o_hdr_tunnel) |-> o_hdr_offset == '0);
   pieces_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_r |-> open_pieces_r != 2'd0 && fill_r <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET));
-  pending_bytes_bounded :
+  pending_words_bounded :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) pend_over == '0);
-  release_only_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_tx_release && !drain_r |-> used_r[tx_ptr_r] && closed_r[tx_ptr_r]);
+  start_only_complete :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_tx_start |-> o_tx_ready);
   open_flit_used :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_r |-> used_r[cur_r] && !closed_r[cur_r]);
   grant_length_legal :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid |-> i_grant_len <= SEG_LEN_WIDTH'(SEG_MAX_BYTES));
+  for (genvar f = 0; f < FLITS; f++) begin : g_buf_check
+    returns_only_pending :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n || drain_r)
+        i_ret_words[f] != '0 |-> used_r[f] && 32'(i_ret_words[f]) <= 32'(pend_r[f]));
+  end
 `endif
 
 endmodule

@@ -765,14 +765,19 @@ module tb_gbn;
     end
   end
 
-  // credit news in both directions
+  // credit news in both directions; a count moves by 1 to 7 in a cycle, as
+  // the transmitter's change detection requires
   bit credit_enable;
 
   always @(posedge clk) begin
     if (!rst_n) begin
       local_credit <= '0;
     end else if (credit_enable && $urandom_range(63) == 0) begin
-      local_credit[$urandom_range(1)][$urandom_range(NUM_CREDIT_CLASSES - 1)] <= 8'($urandom);
+      int side;
+      int class_index;
+      side = $urandom_range(1);
+      class_index = $urandom_range(NUM_CREDIT_CLASSES - 1);
+      local_credit[side][class_index] <= local_credit[side][class_index] + 8'($urandom_range(7, 1));
     end
   end
 
