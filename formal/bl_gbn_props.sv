@@ -11,7 +11,7 @@ module bl_gbn_props #(
   input logic       i_data_beat1,
   input logic       i_replay_start,
   input logic [1:0] i_pieces,
-  input logic [bl_pkg::FLIT_PAYLOAD_WIDTH/2-1:0] i_half,
+  input logic [bl_pkg::REPLAY_ROW_WIDTH-1:0] i_row,
   input logic       i_resume,
   input logic [15:0] i_replay_timeout,
   input logic [ 3:0] i_replay_limit,
@@ -29,7 +29,9 @@ module bl_gbn_props #(
   import bl_pkg::*;
 
   localparam int unsigned SEQ = 3;
-  localparam int unsigned HALF = FLIT_PAYLOAD_WIDTH / 2;
+  localparam int unsigned ROW = REPLAY_ROW_WIDTH;
+  localparam int unsigned TAG_HIGH = ROW - 33;
+  localparam int unsigned TAG_LOW = 32;
   localparam int unsigned NUMBERS = 1 << SEQ;
   localparam logic [SEQ-1:0] WINDOW = SEQ'(NUMBERS / 2);
   localparam int unsigned DEPTH = 2;
@@ -57,7 +59,7 @@ module bl_gbn_props #(
   logic                          o_replay_ready;
   logic [WIRE_SEQ_WIDTH-1:0]     o_replay_seq;
   logic [1:0]                    o_replay_pieces;
-  logic [HALF-1:0]               o_replay_half;
+  logic [ROW-1:0]                o_replay_row;
   logic                          o_replay;
   logic                          o_replay_limit;
   logic                          peer_ack_valid;
@@ -75,7 +77,7 @@ module bl_gbn_props #(
     .i_data_start    (i_data_start),
     .i_data_beat1    (i_data_beat1),
     .i_pieces        (i_pieces),
-    .i_half          (i_half),
+    .i_row           (i_row),
     .o_seq           (o_seq),
     .o_window_full   (o_window_full),
     .o_window_empty  (o_window_empty),
@@ -84,7 +86,7 @@ module bl_gbn_props #(
     .o_replay_ready  (o_replay_ready),
     .o_replay_seq    (o_replay_seq),
     .o_replay_pieces (o_replay_pieces),
-    .o_replay_half   (o_replay_half),
+    .o_replay_row    (o_replay_row),
     .i_peer_ack_valid(peer_ack_valid),
     .i_peer_ack      (peer_ack),
     .i_peer_nak      (peer_nak),
@@ -116,8 +118,9 @@ module bl_gbn_props #(
   logic [1:0] half_tag;
   logic [1:0] replay_tag;
 
-  assign half_tag = {i_half[HALF-1], i_half[0]};
-  assign replay_tag = {o_replay_half[HALF-1], o_replay_half[0]};
+  // two payload bits that lie in the payload of both beats
+  assign half_tag = {i_row[TAG_HIGH], i_row[TAG_LOW]};
+  assign replay_tag = {o_replay_row[TAG_HIGH], o_replay_row[TAG_LOW]};
 
   logic beat1_r;
   logic replay_beat1_r;

@@ -73,7 +73,6 @@ module bl_flit_tx #(
   localparam int unsigned OFFSET_WIDTH = 6;
   localparam int unsigned RETURN_WIDTH = 3;
   localparam int unsigned HALF_BYTES = FLIT_PAYLOAD_BYTES / 2;
-  localparam int unsigned HALF_WIDTH = HALF_BYTES * 8;
   localparam int unsigned HDR_LANE_BYTES = SEG_HDR_BYTES + TUNNEL_SEG_BYTES;
   localparam int unsigned INIT_CREDIT_BYTE = 13;
   localparam int unsigned STAMP_BIT = 8 * (FLIT_HDR_BYTES + 8);
@@ -131,7 +130,7 @@ module bl_flit_tx #(
   logic [OFFSET_WIDTH-1:0] tx_end;
   logic tx_pad;
   logic plan_idle;
-  logic [HALF_WIDTH-1:0] data_half;
+  logic [PHY_WIDTH-1:0] data_beat;
   logic [BUF_WIDTH-1:0] read_buf_r;
   logic [OFFSET_WIDTH-1:0] read_end_r;
   logic read_pad_r;
@@ -193,10 +192,10 @@ module bl_flit_tx #(
     .i_hdr_bytes ({i_grant_data, i_grant_hdr}),
     .i_hdr_mask  (hdr_mask),
     .i_rd_buf    (beat1_r ? read_buf_r : tx_buf),
-    .i_rd_half   (beat1_r),
+    .i_rd_beat1  (beat1_r),
     .i_rd_end    (beat1_r ? read_end_r : tx_end),
     .i_rd_pad    (beat1_r ? read_pad_r : tx_pad),
-    .o_half      (data_half)
+    .o_beat      (data_beat)
   );
 
   // sequence numbers and replay store
@@ -208,8 +207,8 @@ module bl_flit_tx #(
   logic replay_ready;
   logic [WIRE_SEQ_WIDTH-1:0] replay_seq;
   logic [1:0] replay_pieces;
-  logic [HALF_WIDTH-1:0] replay_half;
-  logic [HALF_WIDTH-1:0] half;
+  logic [PHY_WIDTH-1:0] replay_row;
+  logic [PHY_WIDTH-1:0] beat;
 
   bl_flit_tx_replay #(
     .SEQ_WIDTH(SEQ_WIDTH)
@@ -221,7 +220,7 @@ module bl_flit_tx #(
     .i_data_start    (send_data),
     .i_data_beat1    (tx_busy),
     .i_pieces        (tx_pieces),
-    .i_half          (half),
+    .i_row           (beat),
     .o_seq           (seq),
     .o_window_full   (window_full),
     .o_window_empty  (window_empty),
@@ -230,7 +229,7 @@ module bl_flit_tx #(
     .o_replay_ready  (replay_ready),
     .o_replay_seq    (replay_seq),
     .o_replay_pieces (replay_pieces),
-    .o_replay_half   (replay_half),
+    .o_replay_row    (replay_row),
     .i_peer_ack_valid(i_peer_ack_valid),
     .i_peer_ack      (i_peer_ack),
     .i_peer_nak      (i_peer_nak),
@@ -320,7 +319,7 @@ module bl_flit_tx #(
   end
 
   // time flits
-  logic [HALF_WIDTH-1:0] time_half;
+  logic [PHY_WIDTH-1:0] time_beat;
 
   if (TIME_EN) begin : g_time
     localparam int unsigned WAIT_WIDTH = $clog2(TIME_SLOT_WAIT + 1);
@@ -363,7 +362,7 @@ module bl_flit_tx #(
 
     assign time_due = link_active && i_time_req;
     assign time_urgent = time_due && (wait_r == WAIT_WIDTH'(TIME_SLOT_WAIT));
-    assign time_half = beat1_r ? '0 : payload;
+    assign time_beat = {payload, 32'h0};
     // the stamp is read back from beat 0 while it is on the port
     assign o_time_sent = sent_r;
     assign o_time_stamp = data_r[STAMP_BIT+:TIME_WIDTH];
@@ -376,7 +375,7 @@ module bl_flit_tx #(
   end else begin : g_no_time
     assign time_due = 1'b0;
     assign time_urgent = 1'b0;
-    assign time_half = '0;
+    assign time_beat = '0;
     assign o_time_sent = 1'b0;
     assign o_time_stamp = '0;
 
@@ -386,10 +385,11 @@ module bl_flit_tx #(
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // half-flit source
+  // payload source, each one placed where its beat carries it
   source_e source;
-  logic [HALF_WIDTH-1:0] init_half;
-  logic [HALF_WIDTH-1:0] ack_half;
+  logic [PHY_WIDTH-1:0] init_beat;
+  logic [PHY_WIDTH-1:0] ack_beat;
+  logic [PHY_WIDTH-1:0] replay_beat;
 
   always_comb begin
     if (beat1_r) begin
@@ -405,15 +405,15 @@ module bl_flit_tx #(
     end else begin
       source = SRC_ACK;
     end
-    init_half = beat1_r ? init_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : init_payload[HALF_BYTES-1:0];
-    ack_half = beat1_r ? ack_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : ack_payload[HALF_BYTES-1:0];
-    case (source)
-      SRC_DATA:   half = data_half;
-      SRC_REPLAY: half = replay_half;
-      SRC_INIT:   half = init_half;
-      SRC_TIME:   half = time_half;
-      default:    half = ack_half;
-    endcase
+    if (beat1_r) begin
+      init_beat = {32'h0, init_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES]};
+      ack_beat = {32'h0, ack_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES]};
+      replay_beat = replay_row;
+    end else begin
+      init_beat = {init_payload[HALF_BYTES-1:0], 32'h0};
+      ack_beat = {ack_payload[HALF_BYTES-1:0], 32'h0};
+      replay_beat = {replay_row[PHY_WIDTH-1:32], 32'h0};
+    end
   end
 
   // flit header
@@ -439,11 +439,17 @@ module bl_flit_tx #(
   end
 
   // crc across the two beats
-  logic [PHY_WIDTH-1:0] beat;
   logic [PHY_WIDTH-1:0] beat_nxt;
   logic [31:0] crc;
 
-  assign beat = beat1_r ? {32'h0, half} : {half, header};
+  always_comb begin
+    beat = beat1_r ? '0 : PHY_WIDTH'(header);
+    beat = beat | ({PHY_WIDTH{source == SRC_DATA}} & data_beat);
+    beat = beat | ({PHY_WIDTH{source == SRC_REPLAY}} & replay_beat);
+    beat = beat | ({PHY_WIDTH{source == SRC_INIT}} & init_beat);
+    beat = beat | ({PHY_WIDTH{source == SRC_ACK}} & ack_beat);
+    beat = beat | ({PHY_WIDTH{source == SRC_TIME && !beat1_r}} & time_beat);
+  end
   assign beat_nxt = {beat[PHY_WIDTH-1-:32] | (beat1_r ? crc : 32'h0), beat[PHY_WIDTH-33:0]};
 
   bl_flit_tx_crc u_crc (
@@ -566,6 +572,9 @@ module bl_flit_tx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_time |-> TIME_EN);
   debt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r <= 2'd1);
+  debt_after_flit_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      send_data || send_replay |=> debt_r <= 2'd1);
   data_only_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send_data || send_replay |-> link_active && i_tx_enable);

@@ -24,11 +24,11 @@ module bl_flit_tx_asm #(
   input logic [HDR_LANE_BYTES*8-1:0] i_hdr_bytes,
   input logic [  HDR_LANE_BYTES-1:0] i_hdr_mask,
 
-  input  logic [   BUF_WIDTH-1:0] i_rd_buf,
-  input  logic                    i_rd_half,
-  input  logic [OFFSET_WIDTH-1:0] i_rd_end,
-  input  logic                    i_rd_pad,
-  output logic [HALF_BYTES*8-1:0] o_half
+  input  logic [        BUF_WIDTH-1:0] i_rd_buf,
+  input  logic                         i_rd_beat1,
+  input  logic [     OFFSET_WIDTH-1:0] i_rd_end,
+  input  logic                         i_rd_pad,
+  output logic [bl_pkg::PHY_WIDTH-1:0] o_beat
 );
 
   import bl_pkg::*;
@@ -203,22 +203,33 @@ module bl_flit_tx_asm #(
     end
   end
 
-  // half-flit read; the selects carry the padding so each byte is one and-or
+  // Beat read. Payload bytes 0 to 27 go to beat bytes 4 to 31 and bytes 28 to
+  // 55 to beat bytes 0 to 27, so every byte picks one of six half-flits. The
+  // selects carry the padding, which keeps each byte a single and-or.
   always_comb begin
-    for (int i = 0; i < HALF_BYTES; i++) begin
+    for (int b = 0; b < PHY_BYTES; b++) begin
       logic [OFFSET_WIDTH-1:0] pos;
+      logic in_payload;
       logic [HALVES-1:0] select;
       logic [7:0] value;
 
-      pos = OFFSET_WIDTH'(i) + (i_rd_half ? OFFSET_WIDTH'(HALF_BYTES) : '0);
+      pos = i_rd_beat1 ? OFFSET_WIDTH'(HALF_BYTES + b) : OFFSET_WIDTH'(b - FLIT_HDR_BYTES);
+      in_payload = i_rd_beat1 ? (b < HALF_BYTES) : (b >= FLIT_HDR_BYTES);
+      select = '0;
       for (int h = 0; h < HALVES; h++) begin
-        select[h] = (i_rd_buf == BUF_WIDTH'(h / 2)) && (i_rd_half == 1'(h % 2)) && (pos < i_rd_end);
+        select[h] = in_payload && (i_rd_buf == BUF_WIDTH'(h / 2)) && (i_rd_beat1 == 1'(h % 2))
+            && (pos < i_rd_end);
       end
-      value = (i_rd_pad && pos == i_rd_end) ? PAD_BYTE : 8'h00;
-      for (int h = 0; h < HALVES; h++) begin
-        value = value | ({8{select[h]}} & buf_bytes[h*HALF_BYTES+i]);
+      value = (in_payload && i_rd_pad && pos == i_rd_end) ? PAD_BYTE : 8'h00;
+      for (int h = 0; h < HALVES; h += 2) begin
+        if (b >= FLIT_HDR_BYTES) begin
+          value = value | ({8{select[h]}} & buf_bytes[h*HALF_BYTES+b-FLIT_HDR_BYTES]);
+        end
+        if (b < HALF_BYTES) begin
+          value = value | ({8{select[h+1]}} & buf_bytes[(h+1)*HALF_BYTES+b]);
+        end
       end
-      o_half[8*i+:8] = value;
+      o_beat[8*b+:8] = value;
     end
   end
 

@@ -1,6 +1,6 @@
 module bl_flit_tx_replay #(
-  parameter  int unsigned SEQ_WIDTH  = bl_pkg::SEQ_WIDTH,
-  localparam int unsigned HALF_WIDTH = bl_pkg::FLIT_PAYLOAD_WIDTH / 2
+  parameter  int unsigned SEQ_WIDTH = bl_pkg::SEQ_WIDTH,
+  localparam int unsigned ROW_WIDTH = bl_pkg::REPLAY_ROW_WIDTH
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -10,7 +10,7 @@ module bl_flit_tx_replay #(
   input  logic                  i_data_start,
   input  logic                  i_data_beat1,
   input  logic [           1:0] i_pieces,
-  input  logic [HALF_WIDTH-1:0] i_half,
+  input  logic [ ROW_WIDTH-1:0] i_row,
   output logic [ SEQ_WIDTH-1:0] o_seq,
   output logic                  o_window_full,
   output logic                  o_window_empty,
@@ -20,7 +20,7 @@ module bl_flit_tx_replay #(
   output logic                              o_replay_ready,
   output logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] o_replay_seq,
   output logic [                       1:0] o_replay_pieces,
-  output logic [            HALF_WIDTH-1:0] o_replay_half,
+  output logic [             ROW_WIDTH-1:0] o_replay_row,
 
   input logic                              i_peer_ack_valid,
   input logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_peer_ack,
@@ -38,8 +38,9 @@ module bl_flit_tx_replay #(
   localparam int unsigned ADDR_WIDTH = $clog2(REPLAY_ROWS);
   localparam int unsigned INDEX_WIDTH = SEQ_WIDTH - 1;
   localparam logic [SEQ_WIDTH-1:0] WINDOW = SEQ_WIDTH'(1) << (SEQ_WIDTH - 1);
-  localparam int unsigned SEQ_BIT = HALF_WIDTH + 3;
-  localparam int unsigned PIECES_BIT = SEQ_BIT + WIRE_SEQ_WIDTH;
+  localparam int unsigned KIND_BIT = 0;
+  localparam int unsigned SEQ_BIT = 3;
+  localparam int unsigned PIECES_BIT = 30;
 
   typedef logic [SEQ_WIDTH-1:0] seq_t;
 
@@ -198,11 +199,12 @@ module bl_flit_tx_replay #(
 
   assign ram_addr = {(ADDR_WIDTH - 1)'(row_index), i_data_beat1 || i_replay_start};
 
+  // rows hold the beats as sent, and the even row keeps kind, seq and the
+  // piece count in header bits that every transmission writes afresh
   always_comb begin
-    ram_wr_data = '0;
-    ram_wr_data[HALF_WIDTH-1:0] = i_half;
+    ram_wr_data = i_row;
     if (!i_data_beat1) begin
-      ram_wr_data[HALF_WIDTH+:3] = KIND_DATA;
+      ram_wr_data[KIND_BIT+:3] = KIND_DATA;
       ram_wr_data[SEQ_BIT+:WIRE_SEQ_WIDTH] = WIRE_SEQ_WIDTH'(next_seq_r);
       ram_wr_data[PIECES_BIT+:2] = i_pieces;
     end
@@ -238,13 +240,7 @@ module bl_flit_tx_replay #(
   assign o_replay_ready = prefetch_valid_r && pending && (prefetch_seq_r == replay_ptr_r);
   assign o_replay_seq = ram_rd_data[SEQ_BIT+:WIRE_SEQ_WIDTH];
   assign o_replay_pieces = ram_rd_data[PIECES_BIT+:2];
-  assign o_replay_half = ram_rd_data[HALF_WIDTH-1:0];
-
-  // kind and the spare row bits are stored for the record only
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic ram_rd_unused;
-  assign ram_rd_unused = ^{ram_rd_data[REPLAY_ROW_WIDTH-1:PIECES_BIT+2], ram_rd_data[HALF_WIDTH+:3]};
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign o_replay_row = ram_rd_data;
 
 `ifndef SYNTHESIS
   seq_t ptr_offset;
