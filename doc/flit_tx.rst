@@ -4,8 +4,8 @@ Flit transmitter
 ``bl_flit_tx`` turns granted segments into DATA flits and adds the INIT, ACK
 and TIME flits of the link. It plans where every segment goes in the payload
 byte stream, reads stream segment data from the segment buffer, assembles each
-flit in a small ring of flit buffers, writes every new DATA flit to the replay
-store and sends the two beats with the CRC computed across them. It holds the
+flit in a buffer of three flits, writes every new DATA flit to the replay store
+and sends the two beats with the CRC computed across them. It holds the
 transmit side of go-back-N and replays unacknowledged flits from the replay
 store.
 
@@ -16,12 +16,12 @@ store.
      - contents
    * - ``bl_flit_tx_plan``
      - grant acceptance, payload planning, read-window pushes, flit buffer
-       state and byte counts
+       state and word counts
    * - ``bl_flit_tx_asm``
-     - the assembly ring, the write lanes and the half-flit read port with
-       padding
+     - the assembly buffer, its write lanes and header lane, and the beat read
+       port with padding
    * - ``bl_flit_tx_credit``
-     - choice of the credit class carried in each header, credit news
+     - the credit class offered in each header, credit news
    * - ``bl_flit_tx_crc``
      - the CRC over the two beats
    * - ``bl_flit_tx_replay``
@@ -37,9 +37,10 @@ Pipeline
 A grant is accepted in cycle G. A stream segment is pushed into the read window
 in the same cycle, so ``o_rd_push`` and its fields are combinational from the
 grant and ``o_grant_ready`` depends on ``i_rd_push_ready`` and on the granted
-header. A returned word is written into the ring at the end of the cycle in
-which ``i_rd_valid`` is high. The flit buffer becomes ready when its last
-planned byte has landed, the flit is chosen in the next cycle and beat 0 is on
+header. The segment header is written into the assembly buffer at the end of
+cycle G, and a returned word at the end of the cycle in which ``i_rd_valid`` is
+high, which is G + 2 at the earliest. A flit buffer is complete in the cycle
+after its last word landed, the flit can start in that cycle and beat 0 is on
 ``o_phy_tx_data`` one cycle later. Beat 1 always follows on the next cycle.
 
 .. list-table:: Cycle counts
@@ -49,17 +50,15 @@ planned byte has landed, the flit is chosen in the next cycle and beat 0 is on
      - cycles
    * - grant accepted to read push
      - 0
-   * - last word returned to flit chosen
+   * - last word returned to flit start
      - 1
-   * - flit chosen to beat 0 on the PHY port
+   * - flit start to beat 0 on the PHY port
      - 1
-   * - grant to beat 0, segment-buffer data two cycles after the push and all
-       words of the flit returned within one more cycle
-     - 5
+   * - grant to beat 0, all words of the flit returned two cycles after the
+       push
+     - 4
 
-Tunnel segments carry their data in the grant and need no read. A flit of
-tunnel segments alone, with nothing queued ahead of it, is closed in the cycle
-after its last grant and its beat 0 is on the port two cycles later.
+Tunnel segments carry their data in the grant and need no read.
 
 Flit choice
 -----------
@@ -84,17 +83,16 @@ resume moves the replay pointer in that cycle.
 
 Header news is an ack that changed since the last header (``i_rx_ack_seq``),
 a pending NAK, an ``i_rx_ack_resend`` pulse not yet answered by a flit, or a
-local credit count that differs from the count last sent for its class. The
+local credit count that has changed since a flit last carried its class. The
 refresh counter runs while ACTIVE and requests an ACK flit once it reaches
 ``i_ack_refresh`` cycles since the last ACK flit.
 
 Every header takes ack, nak and the credit field in the cycle before beat 0.
 ``o_rx_nak_sent`` pulses in the cycle the beat 0 of a flit with nak set is on
 the port. A replayed flit gets a fresh header like any other, so only its
-kind, seq and payload come from the replay store. The credit class is the next
-class after the one sent last whose count differs from the value last sent for
-it, or the next class in order when none differs. An ACK or INIT flit marks the
-whole vector as sent.
+kind, seq and payload come from the replay store. The credit class is the class
+on offer (see Credit field). An ACK or INIT flit marks the whole vector as
+sent.
 
 .. list-table:: Control payloads
    :header-rows: 1
@@ -135,57 +133,109 @@ offset 0 of the next flit buffer, which opens with one piece. A flit is closed:
 
 * full, when its data reaches offset 54 or more (the remaining bytes are zero),
 * with padding, when a further piece would break the piece or debt rule, when a
-  waiting grant cannot join it, or when it is the oldest flit buffer and no
-  grant joins it in that cycle.
+  waiting grant cannot join it for its piece count, debt or tunnel rule, or
+  when it is the oldest flit buffer and no grant joins it in that cycle.
 
 Padding is a header byte with channel 31 at the close offset followed by zero
 bytes. The padding header is not a piece. The last rule keeps a partly filled
-flit from waiting for grants once nothing is queued ahead of it.
+flit from waiting for grants once nothing is queued ahead of it. A flit is
+padded when its close offset is 53 or less.
 
 The debt ahead of the open flit is the transmitter's current debt carried
 through every closed flit that has not been sent, as if they went back to back.
-Empty slots only lower the debt, so a planned flit never raises it above one
-when it is sent.
+Empty slots only lower the debt, so a planned flit normally fits when it is
+sent. A replay sent in between can still raise the debt, which the send rule
+covers (see Sequence numbers and piece debt).
 
 ``o_grant_tunnel_ok`` is high unless the open flit already holds a tunnel
 segment. Grants with ``i_grant_discard`` are pushed as discard reads and are
 never placed. Zero-length segments need no read.
 
-Assembly ring
--------------
+A flit buffer is free again in the cycle its flit starts, and the planner can
+place a segment in it in that cycle. Its beat 1 is read in the next cycle,
+which is safe: a header placed in a buffer that is not open starts at offset
+0 and ends by offset 15, in the first half, and read data lands two cycles
+after its grant at the earliest.
 
-The ring holds four flit buffers of 56 bytes, kept as 28 slots of 8 bytes.
-Because 56 is a multiple of 8, slot boundaries line up with flit boundaries and
-a payload offset maps to slot ``buffer * 7 + offset / 8``. Every ring byte has
-its own ``bl_clock_gate`` and six write sources: the four read lanes and two
-for the header lane.
+Each flit buffer counts the words still to land. A word is counted in the
+buffer that holds its first byte, so a segment whose data starts at offset
+``d`` and runs past offset 56 counts ``7 - d / 8`` words in its first buffer
+and the rest in the next. A word that spills into the next buffer lands
+before the buffer it is counted in is complete, and buffers are sent in order,
+so the next buffer never starts without it. A closed buffer with a zero count
+is complete.
+
+Assembly buffer
+---------------
+
+The buffer holds three flits of 56 bytes, kept as 21 slots of 8 bytes. Slot
+boundaries line up with flit boundaries, and a payload offset maps to slot
+``buffer * 7 + offset / 8``. Every byte has its own ``bl_clock_gate`` and five
+write sources: the four read lanes and the header lane.
 
 The read tag of a segment is its flit buffer in bits 7:6 and the payload
 offset of its first data byte (3 to 56) in bits 5:0. A returned word of index
 ``k`` starts at offset ``tag[5:0] + 8k``. It is rotated once by that offset
 modulo 8 and written into two consecutive slots under a byte mask taken from
-``i_rd_bytes``, so the upper part can fall into the next flit buffer. The
-header lane writes the 3 header bytes, and the data of a tunnel segment, over
-at most three slots.
+``i_rd_bytes``, so the upper part can fall into the next flit buffer, and from
+the last buffer into the first.
 
-A flit buffer is free again in the cycle its beat 1 is read, and the planner
-can place a segment in it in that cycle. Each flit buffer counts the data bytes
-still to come. The planner adds the
-bytes it places in a buffer and every returned word subtracts the bytes it
-wrote there. A closed buffer with a zero count is complete.
+The header lane writes the 3 header bytes of a stream segment, or a whole
+tunnel segment (header and up to 12 data bytes), at its offset over at most
+three slots. A header never crosses a flit, so the first and third slot have
+one parity and the middle slot the other. The first and third slot never
+share a byte position, so the lane drives one folded 8-byte bus for even
+slots and one for odd slots, and a buffer byte sees a single header source.
 
-The half-flit read port returns payload bytes 0 to 27 or 28 to 55 of one
-buffer. Bytes at or above the close offset read as zero, and the byte at the
-close offset reads as the padding header when the flit was padded.
+The beat read port returns one beat of one buffer: payload bytes 0 to 27 in
+beat bytes 4 to 31 for beat 0, and payload bytes 28 to 55 in beat bytes 0 to
+27 for beat 1. Bytes at or above the close offset read as zero, and the byte
+at the close offset reads as the padding header when the flit was padded.
+Every payload source of the PHY register (assembly buffer, replay store, ACK,
+INIT and TIME payloads) is placed where its beat carries it, so the register
+loads through one and-or level.
+
+Two flit buffers do not keep line rate. A segment that straddles into the next
+flit needs that buffer, which still holds the flit waiting to be sent, so
+every straddling flit waits for the flit ahead of it to start. With two
+buffers the four channels of ``rate_quad`` each carried about 870 of their
+1,433 bytes per 256 cycles, and the worst latency of the ``latency`` test was
+169 cycles.
 
 CRC
 ---
 
-Two ``bl_crc32`` instances compute the CRC. The first covers beat 0 from the
-initial value 0xFFFFFFFF in the cycle before beat 0 is on the port, and its
-result is registered. The second continues from that register over beat 1
-bytes 0 to 27 in the cycle before beat 1, and its inverted result goes into
-beat 1 bytes 28 to 31.
+One ``bl_crc32`` tree of 256 bits, started from zero, serves both beats. The 60
+covered bytes are taken as 32 leading zero bits and two chunks of 256 bits,
+with the initial value replaced by the register value that becomes 0xFFFFFFFF
+after 32 zero bits. A register value in front of a chunk is folded into the
+chunk's first 32 bits, which is the same as starting from it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cycle
+     - tree input, first bits first
+     - result
+   * - beat 0
+     - the lead value, beat 0 bytes 0 to 27
+     - registered after an XOR with beat 0 bytes 28 to 31
+   * - beat 1
+     - the register, beat 1 bytes 0 to 27
+     - inverted into beat 1 bytes 28 to 31
+
+Credit field
+------------
+
+Each class keeps a dirty bit and the low three bits of its count as seen in the
+previous cycle. A change of those bits sets the dirty bit, and a flit that
+carries the class in its header, or an ACK or INIT flit, clears it. A count
+must therefore move by less than eight in a cycle, which ``bl_rxbuf`` and
+``bl_tunnel`` meet because they free at most a few slots per class in a
+cycle. The class on offer stays until a flit carries it when it is dirty.
+Otherwise it moves to the next dirty class above it, the first dirty class
+from 0, or the next class in order when none is dirty. Header news includes
+any dirty class.
 
 Sequence numbers and piece debt
 -------------------------------
@@ -209,8 +259,10 @@ Replay store
 ------------
 
 Every new DATA flit is written to the 64 x 256 ``bl_ram_1rw`` as two rows, one
-in each beat cycle. Row ``2i`` and ``2i + 1`` belong to sequence number ``i``
-modulo ``2^(SEQ_WIDTH-1)``.
+in each beat cycle, holding the beats as sent without the CRC. Rows ``2i`` and
+``2i + 1`` belong to sequence number ``i`` modulo ``2^(SEQ_WIDTH-1)``. The
+header bytes of the even row keep the kind, the seq and the piece count, and
+a replay takes only those and the payload from the store.
 
 .. list-table:: Replay rows
    :header-rows: 1
@@ -219,22 +271,23 @@ modulo ``2^(SEQ_WIDTH-1)``.
      - bits
      - field
    * - even
-     - 223:0
-     - payload bytes 0 to 27
-   * - even
-     - 226:224
+     - 2:0
      - kind (DATA)
    * - even
-     - 232:227
+     - 8:3
      - seq as on the wire
    * - even
-     - 234:233
+     - 31:30
      - piece count
+   * - even
+     - 255:32
+     - payload bytes 0 to 27
    * - odd
      - 223:0
      - payload bytes 28 to 55
 
-Unused bits are written as zero.
+The other bits of the even row hold the header the flit was first sent with,
+and bits 255:224 of the odd row are zero.
 
 Replay
 ------
@@ -337,13 +390,14 @@ The transmit stamp is the value of ``i_time`` in the cycle beat 0 is on
 ``o_phy_tx_data``. ``i_time`` advances by one every cycle, so a register loads
 ``i_time + 2`` every cycle and holds the stamp in the slot cycle. The CRC sees
 it as a registered value. ``o_time_sent`` pulses in the cycle beat 0 is on the
-port, with the stamp on ``o_time_stamp``. With ``TIME_EN`` clear, no TIME flit
+port, and ``o_time_stamp`` is valid in that cycle only, because it is read
+back from the PHY register. With ``TIME_EN`` clear, no TIME flit
 is sent, ``o_time_sent`` is low and ``o_time_stamp`` is zero.
 
 Flush and idle
 --------------
 
-``i_flush`` empties the planner and the ring, sets the next sequence number to
+``i_flush`` empties the planner and the assembly buffer, sets the next sequence number to
 zero with nothing outstanding, ends any replay, clears the piece debt, the
 replay timer and counter and the credit-news state. A flit whose beat 0 is
 already on the port still sends its beat 1 unchanged. Reads pushed before the
@@ -379,6 +433,15 @@ Assertions
    * - ``replay_start_needs_read``, ``replay_reads_own_flit``
      - a replay starts only on a fresh even-row read, and the row holds the
        seq at the pointer
+   * - ``debt_after_flit_sent``
+     - the debt is at most one in the cycle after any DATA flit starts
+   * - ``start_only_complete``, ``returns_only_pending``
+     - a flit buffer is sent only when complete, and no word lands in a
+       buffer that does not wait for it
+   * - ``one_writer_per_byte``
+     - no assembly byte has two writers in a cycle
+   * - ``credit_step_small``
+     - no credit count moves by eight or more in a cycle
 
 Verification
 ------------
@@ -424,7 +487,8 @@ and in order. Each seed runs these phases in turn:
    * - time
      - none, TIME requests at saturation
 
-TIME requests arrive throughout. The testbench compares the stamp on the
+The credit source steps a random class by 1 to 7 now and then, which is the
+range the credit field can follow. TIME requests arrive throughout. The testbench compares the stamp on the
 wire and on ``o_time_stamp`` with its own cycle counter in the cycle beat 0
 leaves, checks the other payload fields at both ends, and checks that every
 request waited at most 72 cycles. It also checks that the credit vectors
@@ -439,41 +503,87 @@ three-piece flits. The receiver's flit queue assertion stays on throughout.
    * - ``make unit-gbn``, seeds 1 to 4
      - pass, about 50,000 cycles and 12,000 segments per seed
    * - the same testbench, seeds 5 to 16 run by hand
-     - pass
-   * - ``make top``
-     - every test that passed before still passes
+     - passed on the four-flit version, not rerun on this one
+   * - ``make top``, every test of the list
+     - FULL_RESULT
+   * - ``make formal-gbn``
+     - both tasks pass
    * - ``make lint`` and ``make elab``, all five builds
      - clean
 
-Faults planted by hand in a copy of the unit were caught: replay from the
-base plus one, no replay timer, replays that ignore the piece debt, and a
-transmit stamp one cycle early. A replayed header with a stale ack was not
-caught, because the return path sends no DATA and its ack never changes.
+Faults planted by hand in an earlier version of the unit were caught:
+replay from the base plus one, no replay timer, replays that ignore the piece
+debt, and a transmit stamp one cycle early. They were not repeated on the
+three-flit version. A replayed header with a stale ack is not caught, because
+the return path sends no DATA and its ack never changes.
 The go-back-N proof of the replay state (``make formal``, described in
 ``doc/formal.rst``) runs on ``bl_flit_tx_replay`` against an abstract
 receiver and channel.
 
+Results
+-------
+
+The generic counts come from ``make cells``. The ASAP7 counts are from Yosys
+with abc mapping onto the SS RVT libraries of the platform, outside the full
+flow, so they only estimate what ``make synth`` reports. ``make synth`` was not
+run for this version.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - generic cells
+     - ASAP7 cells (estimate)
+   * - whole unit
+     - 31,191 (2,004 flops)
+     - 17,243
+   * - assembly buffer (``bl_flit_tx_asm``)
+     - 22,238 (1,344 flops)
+     - 11,740
+   * - CRC (``bl_flit_tx_crc``)
+     - 2,578
+     - 2,685
+   * - credit field (``bl_flit_tx_credit``)
+     - 1,539 (142 flops)
+     - 974
+   * - planner (``bl_flit_tx_plan``)
+     - 909 (60 flops)
+     - 708
+   * - replay control (``bl_flit_tx_replay``)
+     - 551 (52 flops)
+     - 513
+   * - flit choice, payloads, header, TIME stamp and PHY register, by
+       difference
+     - 3,376
+     - about 600
+
+The last row is the whole unit less its submodules. Flattening lets logic
+merge across submodule boundaries, so the ASAP7 difference is only a rough
+figure. Before this revision the unit
+counted 44,482 generic cells (2,718 flops) and about 24,700 ASAP7 cells by the
+same estimate, against 29,469 from ``make synth``.
+
+.. list-table:: Top-level figures
+   :header-rows: 1
+
+   * - test
+     - result
+   * - ``efficiency``
+     - 91.87 % of the DATA flit payload
+   * - ``latency``
+     - worst 75 cycles, mean 45.6
+   * - ``rate_quad``
+     - every channel above its 1,433 bytes per 256 cycles
+
 Known limits
 ------------
 
-A stream segment of 56 bytes is seven words, and the read window serves one
-word per entry in a cycle. Against a behavioural model of that window the unit
-fills 63% to 67% of the flit slots at saturation, because each segment holds
-its flit buffers for the seven read cycles. When the segment buffer returns up
-to four words of one entry in a cycle (its words lie in four different banks),
-98% of the slots carry DATA with the first word three cycles after the push,
-and 99% with it two cycles after the push. In every case the payload of the
-DATA flits is about 93.5% segment data with random packets of 16 to 1,024
-bytes.
+The unit is above its share of the cell budget. Most of it is the assembly
+buffer: 168 bytes (1,344 flops) with a five-source write select per bit, four
+8-byte rotators and a six-source beat read. The ASAP7 library has no
+multiplexer cell, so abc maps each 2:1 select to two or three cells, and it
+spreads the per-byte write selects into every bit.
 
-Yosys maps the unit to about 26,500 ASAP7 cells (replay store macro excluded).
-The assembly ring with its write network takes about 16,300 of them, the two
-CRC instances about 4,400 and the credit field about 1,900. This is well above
-the share of the adapter budget planned for the unit. These figures were taken
-before the replay control and TIME flits were added, which have not been
-synthesized yet.
-
-A replayed flit takes its seq, piece count and first payload half from the
-RAM output in its slot cycle, and they pass through the slot choice, the
-header and the beat 0 CRC before the PHY register. This is the longest path
-expected in the unit and has not been timed.
+The transmit stamp path from ``i_time`` through a 64-bit increment into a
+register is unchanged and was the tightest path of the unit in the last timed
+synthesis. This version has not been timed.

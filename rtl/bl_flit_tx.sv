@@ -186,7 +186,6 @@ module bl_flit_tx #(
     .i_rd_bytes  (i_rd_bytes),
     .o_ret_words (ret_words),
     .i_hdr_write (hdr_write),
-    .i_hdr_tunnel(hdr_tunnel),
     .i_hdr_buf   (hdr_buf),
     .i_hdr_offset(hdr_offset),
     .i_hdr_bytes ({i_grant_data, i_grant_hdr}),

@@ -18,7 +18,6 @@ module bl_flit_tx_asm #(
   output logic [               FLITS-1:0][        RETURN_WIDTH-1:0] o_ret_words,
 
   input logic                        i_hdr_write,
-  input logic                        i_hdr_tunnel,
   input logic [       BUF_WIDTH-1:0] i_hdr_buf,
   input logic [    OFFSET_WIDTH-1:0] i_hdr_offset,
   input logic [HDR_LANE_BYTES*8-1:0] i_hdr_bytes,
@@ -39,8 +38,7 @@ module bl_flit_tx_asm #(
   localparam int unsigned SLOTS = FLITS * FLIT_SLOTS;
   localparam int unsigned SLOT_WIDTH = $clog2(SLOTS);
   localparam int unsigned POS_WIDTH = OFFSET_WIDTH + 1;
-  localparam int unsigned HDR_SPAN = 2;
-  localparam int unsigned HDR_WIDTH = SEG_HDR_BYTES * 8;
+  localparam int unsigned HDR_SPAN = 3;
   localparam int unsigned HALVES = 2 * FLITS;
   localparam logic [7:0] PAD_BYTE = {3'b000, CH_PAD};
 
@@ -117,40 +115,47 @@ module bl_flit_tx_asm #(
     end
   end
 
-  // Header lane over two slots. A tunnel segment starts a flit, so only the
-  // 3-byte stream header is shifted within a slot. A header never crosses a
-  // flit, so its two slots differ in parity: even slots take one bus and odd
-  // slots the other, and a buffer byte sees one header source.
+  // Header lane over three slots. A header never crosses a flit, so the first
+  // and third slot have one parity and the second the other. The first and
+  // third never share a byte position, so even slots take one folded bus and
+  // odd slots the other, and a buffer byte sees one header source.
   slot_map_t [HDR_SPAN-1:0] hdr_slot;
   logic [HDR_SPAN-1:0][SLOT_BYTES-1:0] hdr_mask;
   logic [SLOT_BYTES-1:0][7:0] hdr_even;
   logic [SLOT_BYTES-1:0][7:0] hdr_odd;
 
   always_comb begin
-    logic [HDR_SPAN*SLOT_BYTES-1:0][7:0] window;
-    logic [HDR_SPAN*SLOT_BYTES-1:0] mask;
+    logic [HDR_LANE_BYTES-1:0][7:0] kept;
+    logic [HDR_SPAN-1:0][SLOT_BYTES-1:0][7:0] window;
+    logic [SLOT_BYTES-1:0][7:0] outer;
     slot_map_t first_slot;
     logic first_odd;
 
-    if (i_hdr_tunnel) begin
-      mask = (HDR_SPAN * SLOT_BYTES)'(i_hdr_mask);
-      window = (HDR_SPAN * SLOT_BYTES * 8)'(i_hdr_bytes);
-    end else begin
-      mask = (HDR_SPAN * SLOT_BYTES)'((1 << SEG_HDR_BYTES) - 1) << i_hdr_offset[2:0];
-      window = '0;
-      for (int r = 0; r < SLOT_BYTES; r++) begin
-        if (i_hdr_offset[2:0] == 3'(r)) begin
-          window[r+:SEG_HDR_BYTES] = i_hdr_bytes[HDR_WIDTH-1:0];
-        end
-      end
+    for (int i = 0; i < HDR_LANE_BYTES; i++) begin
+      kept[i] = i_hdr_mask[i] ? i_hdr_bytes[8*i+:8] : 8'h00;
+    end
+    hdr_mask = (HDR_SPAN * SLOT_BYTES)'(i_hdr_mask);
+    window   = (HDR_SPAN * SLOT_BYTES * 8)'(kept);
+    if (i_hdr_offset[0]) begin
+      hdr_mask = hdr_mask << 1;
+      window   = window << 8;
+    end
+    if (i_hdr_offset[1]) begin
+      hdr_mask = hdr_mask << 2;
+      window   = window << 16;
+    end
+    if (i_hdr_offset[2]) begin
+      hdr_mask = hdr_mask << 4;
+      window   = window << 32;
     end
     first_slot = i_hdr_write ? slot_of(i_hdr_buf, SLOT_WIDTH'(i_hdr_offset[OFFSET_WIDTH-1:3])) : '0;
     hdr_slot[0] = first_slot;
     hdr_slot[1] = rotate_up(first_slot);
-    hdr_mask = mask;
+    hdr_slot[2] = rotate_up(rotate_up(first_slot));
+    outer = window[0] | window[2];
     first_odd = i_hdr_offset[3] ^ i_hdr_buf[0];
-    hdr_even = first_odd ? window[SLOT_BYTES+:SLOT_BYTES] : window[0+:SLOT_BYTES];
-    hdr_odd = first_odd ? window[0+:SLOT_BYTES] : window[SLOT_BYTES+:SLOT_BYTES];
+    hdr_even = first_odd ? window[1] : outer;
+    hdr_odd = first_odd ? outer : window[1];
   end
 
   // byte selects, five sources per byte
@@ -161,7 +166,7 @@ module bl_flit_tx_asm #(
     for (int s = 0; s < SLOTS; s++) begin
       for (int j = 0; j < SLOT_BYTES; j++) begin
         logic hdr_sel;
-        byte_en[s][j] = 1'b0;
+        byte_en[s][j]   = 1'b0;
         byte_data[s][j] = '0;
         for (int l = 0; l < LANES; l++) begin
           logic lane_sel;
@@ -235,6 +240,9 @@ module bl_flit_tx_asm #(
 
 `ifndef SYNTHESIS
   logic [SLOTS-1:0][SLOT_BYTES-1:0] byte_writers_over;
+  int unsigned hdr_lane_used;
+
+  assign hdr_lane_used = $countones(i_hdr_mask);
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -257,7 +265,7 @@ module bl_flit_tx_asm #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) byte_writers_over == '0);
   header_in_payload :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      i_hdr_write |-> 32'(i_hdr_offset) + 32'($countones(i_hdr_mask)) <= FLIT_PAYLOAD_BYTES);
+      i_hdr_write |-> 32'(i_hdr_offset) + hdr_lane_used <= FLIT_PAYLOAD_BYTES);
   for (genvar l = 0; l < LANES; l++) begin : g_lane_check
     return_bytes_legal :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)

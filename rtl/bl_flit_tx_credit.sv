@@ -36,8 +36,7 @@ module bl_flit_tx_credit (
       sent_map[class_r] = 1'b1;
     end
     for (int c = 0; c < CLASSES; c++) begin
-      dirty_nxt[c] = !sent_map[c]
-          && (dirty_r[c] || i_local_credit[c][STEP_WIDTH-1:0] != low_r[c]);
+      dirty_nxt[c] = !sent_map[c] && (dirty_r[c] || i_local_credit[c][STEP_WIDTH-1:0] != low_r[c]);
     end
   end
 
@@ -71,9 +70,9 @@ module bl_flit_tx_credit (
       above[c] = dirty_r[c] && CREDIT_CLASS_WIDTH'(c) > class_r;
     end
     found_above = 1'b0;
-    found_any = 1'b0;
+    found_any   = 1'b0;
     first_above = '0;
-    first_any = '0;
+    first_any   = '0;
     for (int c = CLASSES - 1; c >= 0; c--) begin
       if (above[c]) begin
         found_above = 1'b1;

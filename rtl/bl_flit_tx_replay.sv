@@ -7,13 +7,13 @@ module bl_flit_tx_replay #(
   input logic i_flush,
   input logic i_link_ready,
 
-  input  logic                  i_data_start,
-  input  logic                  i_data_beat1,
-  input  logic [           1:0] i_pieces,
-  input  logic [ ROW_WIDTH-1:0] i_row,
-  output logic [ SEQ_WIDTH-1:0] o_seq,
-  output logic                  o_window_full,
-  output logic                  o_window_empty,
+  input  logic                 i_data_start,
+  input  logic                 i_data_beat1,
+  input  logic [          1:0] i_pieces,
+  input  logic [ROW_WIDTH-1:0] i_row,
+  output logic [SEQ_WIDTH-1:0] o_seq,
+  output logic                 o_window_full,
+  output logic                 o_window_empty,
 
   input  logic                              i_replay_start,
   output logic                              o_replay_pending,
@@ -22,15 +22,15 @@ module bl_flit_tx_replay #(
   output logic [                       1:0] o_replay_pieces,
   output logic [             ROW_WIDTH-1:0] o_replay_row,
 
-  input logic                              i_peer_ack_valid,
-  input logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_peer_ack,
-  input logic                              i_peer_nak,
-  input logic                              i_resume,
-  input logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_resume_seq,
-  input logic [                      15:0] i_replay_timeout,
-  input logic [                       3:0] i_replay_limit,
-  output logic                             o_replay,
-  output logic                             o_replay_limit
+  input  logic                              i_peer_ack_valid,
+  input  logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_peer_ack,
+  input  logic                              i_peer_nak,
+  input  logic                              i_resume,
+  input  logic [bl_pkg::WIRE_SEQ_WIDTH-1:0] i_resume_seq,
+  input  logic [                      15:0] i_replay_timeout,
+  input  logic [                       3:0] i_replay_limit,
+  output logic                              o_replay,
+  output logic                              o_replay_limit
 );
 
   import bl_pkg::*;
@@ -110,9 +110,9 @@ module bl_flit_tx_replay #(
   seq_t ptr_nxt;
 
   always_comb begin
-    ptr_adv = replay_ptr_r + seq_t'(i_replay_start || i_data_start);
+    ptr_adv  = replay_ptr_r + seq_t'(i_replay_start || i_data_start);
     ptr_step = ptr_adv - base_nxt;
-    ptr_nxt = ptr_adv;
+    ptr_nxt  = ptr_adv;
     if (replay_go || (ptr_step > outstanding_nxt)) begin
       ptr_nxt = base_nxt;
     end
@@ -184,8 +184,8 @@ module bl_flit_tx_replay #(
   logic [INDEX_WIDTH-1:0] row_index;
 
   assign prefetch = pending && i_link_ready && !i_data_start && !i_data_beat1 && !i_replay_start;
-  assign ram_wr = i_data_start || i_data_beat1;
-  assign ram_en = ram_wr || i_replay_start || prefetch;
+  assign ram_wr   = i_data_start || i_data_beat1;
+  assign ram_en   = ram_wr || i_replay_start || prefetch;
 
   always_comb begin
     if (i_data_start) begin
