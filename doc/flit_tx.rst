@@ -124,8 +124,7 @@ flit buffer at offset 0, when all of these hold:
 
 * the flit has fewer than three pieces, and the piece debt ahead of it plus its
   pieces is at most two,
-* a tunnel segment fits whole (header and data end at or below offset 56) and
-  the flit holds no tunnel segment yet,
+* a tunnel segment opens a flit of its own at offset 0,
 * a stream segment that runs past offset 56 finds the next flit buffer free.
 
 The header is placed at the fill offset. Data past offset 56 continues at
@@ -133,8 +132,9 @@ offset 0 of the next flit buffer, which opens with one piece. A flit is closed:
 
 * full, when its data reaches offset 54 or more (the remaining bytes are zero),
 * with padding, when a further piece would break the piece or debt rule, when a
-  waiting grant cannot join it for its piece count, debt or tunnel rule, or
-  when it is the oldest flit buffer and no grant joins it in that cycle.
+  waiting grant cannot join it (a waiting tunnel segment always closes an open
+  flit), or when it is the oldest flit buffer and no grant joins it in that
+  cycle.
 
 Padding is a header byte with channel 31 at the close offset followed by zero
 bytes. The padding header is not a piece. The last rule keeps a partly filled
@@ -147,8 +147,13 @@ Empty slots only lower the debt, so a planned flit normally fits when it is
 sent. A replay sent in between can still raise the debt, which the send rule
 covers (see Sequence numbers and piece debt).
 
-``o_grant_tunnel_ok`` is high unless the open flit already holds a tunnel
-segment. Grants with ``i_grant_discard`` are pushed as discard reads and are
+Every tunnel segment this unit sends starts at payload offset 0, which keeps
+its 12 data bytes off the byte shift of the header lane. The wire format
+allows a tunnel segment at any header offset, and the receiver must still
+take one anywhere, but traffic from this transmitter never exercises that.
+A tunnel segment costs the rest of the flit that was open when it was
+granted. ``o_grant_tunnel_ok`` is high unless the open flit already holds a
+tunnel segment. Grants with ``i_grant_discard`` are pushed as discard reads and are
 never placed. Zero-length segments need no read.
 
 A flit buffer is free again in the cycle its flit starts, and the planner can
@@ -178,14 +183,15 @@ offset of its first data byte (3 to 56) in bits 5:0. A returned word of index
 ``k`` starts at offset ``tag[5:0] + 8k``. It is rotated once by that offset
 modulo 8 and written into two consecutive slots under a byte mask taken from
 ``i_rd_bytes``, so the upper part can fall into the next flit buffer, and from
-the last buffer into the first.
+the last buffer into the first. The 21 slots are numbered modulo 3, and two
+neighbouring slots always differ in that class, so each lane keeps one byte
+mask per class and a byte's select is its slot hit and the mask of its class.
 
-The header lane writes the 3 header bytes of a stream segment, or a whole
-tunnel segment (header and up to 12 data bytes), at its offset over at most
-three slots. A header never crosses a flit, so the first and third slot have
-one parity and the middle slot the other. The first and third slot never
-share a byte position, so the lane drives one folded 8-byte bus for even
-slots and one for odd slots, and a buffer byte sees a single header source.
+The header lane writes the 3 header bytes of a stream segment at any offset,
+or a whole tunnel segment (header and up to 12 data bytes) at offset 0, over
+at most two slots. A header never crosses a flit, so its two slots differ in
+parity. The lane drives one 8-byte bus for even slots and one for odd slots,
+and a buffer byte sees a single header source.
 
 The beat read port returns one beat of one buffer: payload bytes 0 to 27 in
 beat bytes 4 to 31 for beat 0, and payload bytes 28 to 55 in beat bytes 0 to
@@ -438,8 +444,9 @@ Assertions
    * - ``start_only_complete``, ``returns_only_pending``
      - a flit buffer is sent only when complete, and no word lands in a
        buffer that does not wait for it
-   * - ``one_writer_per_byte``
-     - no assembly byte has two writers in a cycle
+   * - ``one_writer_per_byte``, ``header_in_own_buffer``
+     - no assembly byte has two writers in a cycle, and the header lane
+       writes only into its own flit buffer
    * - ``credit_step_small``
      - no credit count moves by eight or more in a cycle
 
@@ -535,11 +542,11 @@ run for this version.
      - generic cells
      - ASAP7 cells (estimate)
    * - whole unit
-     - 31,191 (2,004 flops)
-     - 17,243
+     - 29,668 (2,004 flops)
+     - 17,431
    * - assembly buffer (``bl_flit_tx_asm``)
-     - 22,238 (1,344 flops)
-     - 11,740
+     - 20,740 (1,344 flops)
+     - 10,546
    * - CRC (``bl_flit_tx_crc``)
      - 2,578
      - 2,685
@@ -554,14 +561,18 @@ run for this version.
      - 513
    * - flit choice, payloads, header, TIME stamp and PHY register, by
        difference
-     - 3,376
-     - about 600
+     - 3,351
+     - about 1,000
 
 The last row is the whole unit less its submodules. Flattening lets logic
-merge across submodule boundaries, so the ASAP7 difference is only a rough
-figure. Before this revision the unit
+merge across submodule boundaries, and abc's result moves by several hundred
+cells between small changes, so the ASAP7 figures are rough. Before this revision the unit
 counted 44,482 generic cells (2,718 flops) and about 24,700 ASAP7 cells by the
-same estimate, against 29,469 from ``make synth``.
+same estimate, against 29,469 from ``make synth``. A full ``make synth`` of the
+adapter with the first three-flit version, before the payload sources were
+placed at their beat positions, gave 20,133 ASAP7 cells and 2,004 flops for
+the unit, with a worst setup slack of +315 ps for the design at the slow
+corner before placement.
 
 .. list-table:: Top-level figures
    :header-rows: 1
@@ -585,5 +596,4 @@ multiplexer cell, so abc maps each 2:1 select to two or three cells, and it
 spreads the per-byte write selects into every bit.
 
 The transmit stamp path from ``i_time`` through a 64-bit increment into a
-register is unchanged and was the tightest path of the unit in the last timed
-synthesis. This version has not been timed.
+register is unchanged. This version has not been timed on its own.

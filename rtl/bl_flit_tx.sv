@@ -114,6 +114,7 @@ module bl_flit_tx #(
   logic send_time;
   logic send_ack;
   logic start;
+  source_e source;
 
   // planner and assembly
   logic drain;
@@ -186,10 +187,12 @@ module bl_flit_tx #(
     .i_rd_bytes  (i_rd_bytes),
     .o_ret_words (ret_words),
     .i_hdr_write (hdr_write),
+    .i_hdr_tunnel(hdr_tunnel),
     .i_hdr_buf   (hdr_buf),
     .i_hdr_offset(hdr_offset),
     .i_hdr_bytes ({i_grant_data, i_grant_hdr}),
     .i_hdr_mask  (hdr_mask),
+    .i_rd_enable (source == SRC_DATA),
     .i_rd_buf    (beat1_r ? read_buf_r : tx_buf),
     .i_rd_beat1  (beat1_r),
     .i_rd_end    (beat1_r ? read_end_r : tx_end),
@@ -385,7 +388,6 @@ module bl_flit_tx #(
   end
 
   // payload source, each one placed where its beat carries it
-  source_e source;
   logic [PHY_WIDTH-1:0] init_beat;
   logic [PHY_WIDTH-1:0] ack_beat;
   logic [PHY_WIDTH-1:0] replay_beat;
@@ -443,7 +445,7 @@ module bl_flit_tx #(
 
   always_comb begin
     beat = beat1_r ? '0 : PHY_WIDTH'(header);
-    beat = beat | ({PHY_WIDTH{source == SRC_DATA}} & data_beat);
+    beat = beat | data_beat;
     beat = beat | ({PHY_WIDTH{source == SRC_REPLAY}} & replay_beat);
     beat = beat | ({PHY_WIDTH{source == SRC_INIT}} & init_beat);
     beat = beat | ({PHY_WIDTH{source == SRC_ACK}} & ack_beat);

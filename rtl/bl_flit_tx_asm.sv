@@ -18,11 +18,13 @@ module bl_flit_tx_asm #(
   output logic [               FLITS-1:0][        RETURN_WIDTH-1:0] o_ret_words,
 
   input logic                        i_hdr_write,
+  input logic                        i_hdr_tunnel,
   input logic [       BUF_WIDTH-1:0] i_hdr_buf,
   input logic [    OFFSET_WIDTH-1:0] i_hdr_offset,
   input logic [HDR_LANE_BYTES*8-1:0] i_hdr_bytes,
   input logic [  HDR_LANE_BYTES-1:0] i_hdr_mask,
 
+  input  logic                         i_rd_enable,
   input  logic [        BUF_WIDTH-1:0] i_rd_buf,
   input  logic                         i_rd_beat1,
   input  logic [     OFFSET_WIDTH-1:0] i_rd_end,
@@ -38,11 +40,24 @@ module bl_flit_tx_asm #(
   localparam int unsigned SLOTS = FLITS * FLIT_SLOTS;
   localparam int unsigned SLOT_WIDTH = $clog2(SLOTS);
   localparam int unsigned POS_WIDTH = OFFSET_WIDTH + 1;
-  localparam int unsigned HDR_SPAN = 3;
+  localparam int unsigned HDR_SPAN = 2;
+  localparam int unsigned HDR_WIDTH = SEG_HDR_BYTES * 8;
   localparam int unsigned HALVES = 2 * FLITS;
   localparam logic [7:0] PAD_BYTE = {3'b000, CH_PAD};
 
+  localparam int unsigned CLASSES = 3;
+
   typedef logic [SLOTS-1:0] slot_map_t;
+
+  // slots by index modulo 3; the ring has a multiple of 3 slots, so the slot
+  // after one of class c is of class c + 1 everywhere, wrap included
+  function automatic slot_map_t class_slots(input int unsigned slot_class);
+    slot_map_t map;
+    for (int s = 0; s < SLOTS; s++) begin
+      map[s] = (s % CLASSES) == slot_class;
+    end
+    return map;
+  endfunction
 
   function automatic slot_map_t rotate_up(input slot_map_t map);
     return {map[SLOTS-2:0], map[SLOTS-1]};
@@ -78,6 +93,8 @@ module bl_flit_tx_asm #(
   slot_map_t [LANES-1:0] lane_hi;
   logic [LANES-1:0][SLOT_BYTES-1:0] lane_mask_lo;
   logic [LANES-1:0][SLOT_BYTES-1:0] lane_mask_hi;
+  slot_map_t [LANES-1:0] lane_hit;
+  logic [LANES-1:0][CLASSES-1:0][SLOT_BYTES-1:0] lane_mask;
   logic [LANES-1:0][SLOT_BYTES-1:0][7:0] lane_data;
   logic [LANES-1:0][BUF_WIDTH-1:0] lane_buf;
 
@@ -101,6 +118,15 @@ module bl_flit_tx_asm #(
       mask = (2 * SLOT_BYTES)'(keep) << shift;
       lane_mask_lo[l] = mask[SLOT_BYTES-1:0];
       lane_mask_hi[l] = mask[2*SLOT_BYTES-1:SLOT_BYTES];
+      lane_hit[l] = lane_valid[l] ? (lane_lo[l] | lane_hi[l]) : '0;
+      for (int c = 0; c < CLASSES; c++) begin
+        logic lo_here;
+        logic hi_here;
+        lo_here = (lane_lo[l] & class_slots(c)) != '0;
+        hi_here = (lane_hi[l] & class_slots(c)) != '0;
+        lane_mask[l][c] = ({SLOT_BYTES{lo_here}} & lane_mask_lo[l])
+            | ({SLOT_BYTES{hi_here}} & lane_mask_hi[l]);
+      end
       lane_data[l] = rotate_bytes(i_rd_data[l], shift);
     end
   end
@@ -115,47 +141,48 @@ module bl_flit_tx_asm #(
     end
   end
 
-  // Header lane over three slots. A header never crosses a flit, so the first
-  // and third slot have one parity and the second the other. The first and
-  // third never share a byte position, so even slots take one folded bus and
-  // odd slots the other, and a buffer byte sees one header source.
+  // Header lane over two slots. A tunnel segment starts a flit, so only the
+  // 3-byte stream header is shifted within a slot. A header never crosses a
+  // flit, so its two slots differ in parity: even slots take one bus and odd
+  // slots the other, and a buffer byte sees one header source.
   slot_map_t [HDR_SPAN-1:0] hdr_slot;
   logic [HDR_SPAN-1:0][SLOT_BYTES-1:0] hdr_mask;
   logic [SLOT_BYTES-1:0][7:0] hdr_even;
   logic [SLOT_BYTES-1:0][7:0] hdr_odd;
+  slot_map_t hdr_hit;
+  logic [SLOT_BYTES-1:0] hdr_mask_even;
+  logic [SLOT_BYTES-1:0] hdr_mask_odd;
 
   always_comb begin
-    logic [HDR_LANE_BYTES-1:0][7:0] kept;
-    logic [HDR_SPAN-1:0][SLOT_BYTES-1:0][7:0] window;
-    logic [SLOT_BYTES-1:0][7:0] outer;
+    logic [HDR_SPAN*SLOT_BYTES-1:0][7:0] window;
+    logic [HDR_SPAN*SLOT_BYTES-1:0] mask;
     slot_map_t first_slot;
     logic first_odd;
 
-    for (int i = 0; i < HDR_LANE_BYTES; i++) begin
-      kept[i] = i_hdr_mask[i] ? i_hdr_bytes[8*i+:8] : 8'h00;
-    end
-    hdr_mask = (HDR_SPAN * SLOT_BYTES)'(i_hdr_mask);
-    window   = (HDR_SPAN * SLOT_BYTES * 8)'(kept);
-    if (i_hdr_offset[0]) begin
-      hdr_mask = hdr_mask << 1;
-      window   = window << 8;
-    end
-    if (i_hdr_offset[1]) begin
-      hdr_mask = hdr_mask << 2;
-      window   = window << 16;
-    end
-    if (i_hdr_offset[2]) begin
-      hdr_mask = hdr_mask << 4;
-      window   = window << 32;
+    if (i_hdr_tunnel) begin
+      mask   = (HDR_SPAN * SLOT_BYTES)'(i_hdr_mask);
+      window = (HDR_SPAN * SLOT_BYTES * 8)'(i_hdr_bytes);
+    end else begin
+      mask   = (HDR_SPAN * SLOT_BYTES)'((1 << SEG_HDR_BYTES) - 1) << i_hdr_offset[2:0];
+      window = '0;
+      for (int r = 0; r < SLOT_BYTES; r++) begin
+        if (i_hdr_offset[2:0] == 3'(r)) begin
+          window[r+:SEG_HDR_BYTES] = i_hdr_bytes[HDR_WIDTH-1:0];
+        end
+      end
     end
     first_slot = i_hdr_write ? slot_of(i_hdr_buf, SLOT_WIDTH'(i_hdr_offset[OFFSET_WIDTH-1:3])) : '0;
     hdr_slot[0] = first_slot;
     hdr_slot[1] = rotate_up(first_slot);
-    hdr_slot[2] = rotate_up(rotate_up(first_slot));
-    outer = window[0] | window[2];
+    hdr_mask = mask;
     first_odd = i_hdr_offset[3] ^ i_hdr_buf[0];
-    hdr_even = first_odd ? window[1] : outer;
-    hdr_odd = first_odd ? outer : window[1];
+    hdr_even = first_odd ? window[SLOT_BYTES+:SLOT_BYTES] : window[0+:SLOT_BYTES];
+    hdr_odd = first_odd ? window[0+:SLOT_BYTES] : window[SLOT_BYTES+:SLOT_BYTES];
+    // the second slot counts only when used, because past the last flit it
+    // wraps to slot 0, which has the parity of slot 20
+    hdr_hit = hdr_slot[0] | (hdr_mask[1] != '0 ? hdr_slot[1] : '0);
+    hdr_mask_even = first_odd ? hdr_mask[1] : hdr_mask[0];
+    hdr_mask_odd = first_odd ? hdr_mask[0] : hdr_mask[1];
   end
 
   // byte selects, five sources per byte
@@ -170,15 +197,11 @@ module bl_flit_tx_asm #(
         byte_data[s][j] = '0;
         for (int l = 0; l < LANES; l++) begin
           logic lane_sel;
-          lane_sel = lane_valid[l] && ((lane_lo[l][s] && lane_mask_lo[l][j])
-              || (lane_hi[l][s] && lane_mask_hi[l][j]));
+          lane_sel = lane_hit[l][s] && lane_mask[l][s%CLASSES][j];
           byte_en[s][j] = byte_en[s][j] || lane_sel;
           byte_data[s][j] = byte_data[s][j] | ({8{lane_sel}} & lane_data[l][j]);
         end
-        hdr_sel = 1'b0;
-        for (int k = 0; k < HDR_SPAN; k++) begin
-          hdr_sel = hdr_sel || (hdr_slot[k][s] && hdr_mask[k][j]);
-        end
+        hdr_sel = hdr_hit[s] && ((s % 2 == 0) ? hdr_mask_even[j] : hdr_mask_odd[j]);
         byte_en[s][j] = byte_en[s][j] || hdr_sel;
         byte_data[s][j] = byte_data[s][j] | ({8{hdr_sel}} & ((s % 2 == 0) ? hdr_even[j] : hdr_odd[j]));
       end
@@ -219,7 +242,7 @@ module bl_flit_tx_asm #(
       logic [7:0] value;
 
       pos = i_rd_beat1 ? OFFSET_WIDTH'(HALF_BYTES + b) : OFFSET_WIDTH'(b - FLIT_HDR_BYTES);
-      in_payload = i_rd_beat1 ? (b < HALF_BYTES) : (b >= FLIT_HDR_BYTES);
+      in_payload = i_rd_enable && (i_rd_beat1 ? (b < HALF_BYTES) : (b >= FLIT_HDR_BYTES));
       select = '0;
       for (int h = 0; h < HALVES; h++) begin
         select[h] = in_payload && (i_rd_buf == BUF_WIDTH'(h / 2)) && (i_rd_beat1 == 1'(h % 2))
@@ -242,7 +265,7 @@ module bl_flit_tx_asm #(
   logic [SLOTS-1:0][SLOT_BYTES-1:0] byte_writers_over;
   int unsigned hdr_lane_used;
 
-  assign hdr_lane_used = $countones(i_hdr_mask);
+  assign hdr_lane_used = i_hdr_tunnel ? $countones(i_hdr_mask) : SEG_HDR_BYTES;
 
   always_comb begin
     for (int s = 0; s < SLOTS; s++) begin
@@ -261,6 +284,9 @@ module bl_flit_tx_asm #(
     end
   end
 
+  header_in_own_buffer :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (hdr_hit & ~(slot_map_t'((1 << FLIT_SLOTS) - 1) << (FLIT_SLOTS * i_hdr_buf))) == '0);
   one_writer_per_byte :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) byte_writers_over == '0);
   header_in_payload :

@@ -115,8 +115,7 @@ module bl_flit_tx_plan #(
 
   // A buffer is free again in the cycle its flit starts. Its beat 1 is read in
   // the next cycle, which is safe because a header placed in a buffer that is
-  // not open starts at offset 0 and ends by offset 15, and read data lands two
-  // cycles after a grant.
+  // not open starts at offset 0, and read data lands two cycles after a grant.
   logic [FLITS-1:0] buf_free;
 
   always_comb begin
@@ -158,7 +157,7 @@ module bl_flit_tx_plan #(
   always_comb begin
     fits = room_ok && piece_ok;
     if (grant_tunnel) begin
-      fits = fits && !(open_r && tunnel_r) && !straddle;
+      fits = fits && !open_r;
     end else if (straddle) begin
       fits = fits && next_ok;
     end
@@ -171,19 +170,18 @@ module bl_flit_tx_plan #(
   assign take_stream = take && !i_grant_discard;
   assign o_grant_tunnel_ok = !(open_r && tunnel_r) && !drain_r;
 
-  // a partly filled flit is closed once it is the oldest and nothing joins it
-  // this cycle, or when the waiting grant cannot join it for its piece count,
-  // debt or tunnel rule
+  // A partly filled flit is closed once it is the oldest and nothing joins it
+  // this cycle, or when the waiting grant cannot join it. Tunnel segments open
+  // a flit of their own at offset 0, which keeps their data off the byte shift
+  // of the header lane.
   always_comb begin
     close_open = 1'b0;
     if (open_r && !take_stream) begin
       if (cur_r == tx_ptr_r) begin
         close_open = 1'b1;
       end
-      if (i_grant_valid && !i_grant_discard && !drain_r) begin
-        if (!piece_ok || (grant_tunnel && (tunnel_r || straddle))) begin
-          close_open = 1'b1;
-        end
+      if (i_grant_valid && !i_grant_discard && !drain_r && (!piece_ok || grant_tunnel)) begin
+        close_open = 1'b1;
       end
     end
   end
@@ -369,7 +367,7 @@ module bl_flit_tx_plan #(
       o_hdr_write |-> o_hdr_offset <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET));
   new_flit_at_zero :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      o_hdr_write && !open_r |-> o_hdr_offset == '0);
+      o_hdr_write && (!open_r || o_hdr_tunnel) |-> o_hdr_offset == '0);
   pieces_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       open_r |-> open_pieces_r != 2'd0 && fill_r <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET));
