@@ -512,7 +512,8 @@ three-piece flits. The receiver's flit queue assertion stays on throughout.
    * - the same testbench, seeds 5 to 16 run by hand
      - passed on the four-flit version, not rerun on this one
    * - ``make top``, every test of the list
-     - FULL_RESULT
+     - every test passes except ``latency``, whose known TREADY failure is
+       unchanged
    * - ``make formal-gbn``
      - both tasks pass
    * - ``make lint`` and ``make elab``, all five builds
@@ -530,10 +531,12 @@ receiver and channel.
 Results
 -------
 
-The generic counts come from ``make cells``. The ASAP7 counts are from Yosys
-with abc mapping onto the SS RVT libraries of the platform, outside the full
-flow, so they only estimate what ``make synth`` reports. ``make synth`` was not
-run for this version.
+The generic counts come from ``make cells``. The ASAP7 counts per block are
+from Yosys with abc mapping onto the SS RVT libraries of the platform, outside
+the full flow, so they only estimate what ``make synth`` reports. The
+reference flow's synthesis step, run on this unit alone with the flow
+configuration of ``syn/`` and the unit as top, maps it to 19,374 standard
+cells (2,004 flops and 169 clock gates) and the replay macro.
 
 .. list-table::
    :header-rows: 1
@@ -595,5 +598,11 @@ buffer: 168 bytes (1,344 flops) with a five-source write select per bit, four
 multiplexer cell, so abc maps each 2:1 select to two or three cells, and it
 spreads the per-byte write selects into every bit.
 
-The transmit stamp path from ``i_time`` through a 64-bit increment into a
-register is unchanged. This version has not been timed on its own.
+Because a flit buffer is free again in the cycle its flit starts,
+``o_grant_ready`` and ``o_rd_push`` depend combinationally on the slot choice
+and so on ``i_link_state``, ``i_tx_enable`` and the replay state. In the
+unit-alone synthesis, where every port has 40% of the period outside the
+unit, that input-to-output path misses by 158 ps at the slow corner before
+placement. Inside the adapter the same path runs from registers in
+``bl_link`` to ``bl_segbuf`` and ``bl_sched``, and the full synthesis quoted
+above met timing with it.
