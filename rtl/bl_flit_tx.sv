@@ -68,13 +68,14 @@ module bl_flit_tx #(
 
   import bl_pkg::*;
 
-  localparam int unsigned FLITS = 4;
+  localparam int unsigned FLITS = 3;
   localparam int unsigned BUF_WIDTH = 2;
   localparam int unsigned OFFSET_WIDTH = 6;
+  localparam int unsigned RETURN_WIDTH = 3;
   localparam int unsigned HALF_BYTES = FLIT_PAYLOAD_BYTES / 2;
-  localparam int unsigned HALF_WIDTH = HALF_BYTES * 8;
   localparam int unsigned HDR_LANE_BYTES = SEG_HDR_BYTES + TUNNEL_SEG_BYTES;
   localparam int unsigned INIT_CREDIT_BYTE = 13;
+  localparam int unsigned STAMP_BIT = 8 * (FLIT_HDR_BYTES + 8);
 
   typedef enum logic [2:0] {
     SRC_DATA,
@@ -106,6 +107,15 @@ module bl_flit_tx #(
   logic nak_sent_r;
   logic init_sent_r;
 
+  // slot choice
+  logic send_init;
+  logic send_data;
+  logic send_replay;
+  logic send_time;
+  logic send_ack;
+  logic start;
+  source_e source;
+
   // planner and assembly
   logic drain;
   logic hdr_write;
@@ -113,7 +123,7 @@ module bl_flit_tx #(
   logic [BUF_WIDTH-1:0] hdr_buf;
   logic [OFFSET_WIDTH-1:0] hdr_offset;
   logic [HDR_LANE_BYTES-1:0] hdr_mask;
-  logic [FLITS-1:0][OFFSET_WIDTH-1:0] ret_bytes;
+  logic [FLITS-1:0][RETURN_WIDTH-1:0] ret_words;
   logic tx_busy;
   logic tx_ready;
   logic [BUF_WIDTH-1:0] tx_buf;
@@ -121,16 +131,14 @@ module bl_flit_tx #(
   logic [OFFSET_WIDTH-1:0] tx_end;
   logic tx_pad;
   logic plan_idle;
-  logic [HALF_WIDTH-1:0] data_half;
+  logic [PHY_WIDTH-1:0] data_beat;
   logic [BUF_WIDTH-1:0] read_buf_r;
   logic [OFFSET_WIDTH-1:0] read_end_r;
   logic read_pad_r;
 
   assign tx_busy = beat1_r && (kind_r == SRC_DATA);
 
-  bl_flit_tx_plan #(
-    .FLITS(FLITS)
-  ) u_plan (
+  bl_flit_tx_plan u_plan (
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_flush          (i_flush),
@@ -154,10 +162,9 @@ module bl_flit_tx #(
     .o_hdr_tunnel     (hdr_tunnel),
     .o_hdr_buf        (hdr_buf),
     .o_hdr_offset     (hdr_offset),
-    .i_ret_bytes      (ret_bytes),
+    .i_ret_words      (ret_words),
     .i_debt           (debt_r),
-    .i_tx_busy        (tx_busy),
-    .i_tx_release     (tx_busy),
+    .i_tx_start       (send_data),
     .o_tx_ready       (tx_ready),
     .o_tx_buf         (tx_buf),
     .o_tx_pieces      (tx_pieces),
@@ -169,9 +176,7 @@ module bl_flit_tx #(
   assign hdr_mask = hdr_tunnel ? HDR_LANE_BYTES'((16'h1 << (SEG_HDR_BYTES + 32'(i_grant_hdr.length))) - 1'b1)
                                : HDR_LANE_BYTES'((1 << SEG_HDR_BYTES) - 1);
 
-  bl_flit_tx_asm #(
-    .FLITS(FLITS)
-  ) u_asm (
+  bl_flit_tx_asm u_asm (
     .i_clk       (i_clk),
     .i_rst_n     (i_rst_n),
     .i_drain     (drain),
@@ -180,32 +185,32 @@ module bl_flit_tx #(
     .i_rd_tag    (i_rd_tag),
     .i_rd_word   (i_rd_word),
     .i_rd_bytes  (i_rd_bytes),
-    .o_ret_bytes (ret_bytes),
+    .o_ret_words (ret_words),
     .i_hdr_write (hdr_write),
+    .i_hdr_tunnel(hdr_tunnel),
     .i_hdr_buf   (hdr_buf),
     .i_hdr_offset(hdr_offset),
     .i_hdr_bytes ({i_grant_data, i_grant_hdr}),
     .i_hdr_mask  (hdr_mask),
+    .i_rd_enable (source == SRC_DATA),
     .i_rd_buf    (beat1_r ? read_buf_r : tx_buf),
-    .i_rd_half   (beat1_r),
+    .i_rd_beat1  (beat1_r),
     .i_rd_end    (beat1_r ? read_end_r : tx_end),
     .i_rd_pad    (beat1_r ? read_pad_r : tx_pad),
-    .o_half      (data_half)
+    .o_beat      (data_beat)
   );
 
   // sequence numbers and replay store
   logic [SEQ_WIDTH-1:0] seq;
   logic window_full;
   logic window_empty;
-  logic send_data;
-  logic send_replay;
   logic link_ready;
   logic replay_pending;
   logic replay_ready;
   logic [WIRE_SEQ_WIDTH-1:0] replay_seq;
   logic [1:0] replay_pieces;
-  logic [HALF_WIDTH-1:0] replay_half;
-  logic [HALF_WIDTH-1:0] half;
+  logic [PHY_WIDTH-1:0] replay_row;
+  logic [PHY_WIDTH-1:0] beat;
 
   bl_flit_tx_replay #(
     .SEQ_WIDTH(SEQ_WIDTH)
@@ -217,7 +222,7 @@ module bl_flit_tx #(
     .i_data_start    (send_data),
     .i_data_beat1    (tx_busy),
     .i_pieces        (tx_pieces),
-    .i_half          (half),
+    .i_row           (beat),
     .o_seq           (seq),
     .o_window_full   (window_full),
     .o_window_empty  (window_empty),
@@ -226,7 +231,7 @@ module bl_flit_tx #(
     .o_replay_ready  (replay_ready),
     .o_replay_seq    (replay_seq),
     .o_replay_pieces (replay_pieces),
-    .o_replay_half   (replay_half),
+    .o_replay_row    (replay_row),
     .i_peer_ack_valid(i_peer_ack_valid),
     .i_peer_ack      (i_peer_ack),
     .i_peer_nak      (i_peer_nak),
@@ -239,10 +244,6 @@ module bl_flit_tx #(
   );
 
   // credit field
-  logic send_init;
-  logic send_ack;
-  logic send_time;
-  logic start;
   logic [CREDIT_CLASS_WIDTH-1:0] credit_class;
   logic [CREDIT_COUNT_WIDTH-1:0] credit_count;
   logic credit_news;
@@ -320,7 +321,7 @@ module bl_flit_tx #(
   end
 
   // time flits
-  logic [HALF_WIDTH-1:0] time_half;
+  logic [PHY_WIDTH-1:0] time_beat;
 
   if (TIME_EN) begin : g_time
     localparam int unsigned WAIT_WIDTH = $clog2(TIME_SLOT_WAIT + 1);
@@ -328,7 +329,6 @@ module bl_flit_tx #(
     logic [WAIT_WIDTH-1:0] wait_r;
     logic [TIME_WIDTH-1:0] stamp_ahead_r;
     logic sent_r;
-    logic [TIME_WIDTH-1:0] stamp_r;
     logic [HALF_BYTES-1:0][7:0] payload;
 
     // beat 0 leaves one cycle after the slot, and i_time counts every cycle
@@ -354,12 +354,6 @@ module bl_flit_tx #(
       end
     end
 
-    always_ff @(posedge i_clk) begin
-      if (send_time) begin
-        stamp_r <= stamp_ahead_r;
-      end
-    end
-
     always_comb begin
       payload = '0;
       payload[7:0] = i_time_msg.frame_time;
@@ -370,9 +364,10 @@ module bl_flit_tx #(
 
     assign time_due = link_active && i_time_req;
     assign time_urgent = time_due && (wait_r == WAIT_WIDTH'(TIME_SLOT_WAIT));
-    assign time_half = beat1_r ? '0 : payload;
+    assign time_beat = {payload, 32'h0};
+    // the stamp is read back from beat 0 while it is on the port
     assign o_time_sent = sent_r;
-    assign o_time_stamp = stamp_r;
+    assign o_time_stamp = data_r[STAMP_BIT+:TIME_WIDTH];
 
     // the transmit stamp is made here, not taken from the message
     /* verilator lint_off UNUSEDSIGNAL */
@@ -382,7 +377,7 @@ module bl_flit_tx #(
   end else begin : g_no_time
     assign time_due = 1'b0;
     assign time_urgent = 1'b0;
-    assign time_half = '0;
+    assign time_beat = '0;
     assign o_time_sent = 1'b0;
     assign o_time_stamp = '0;
 
@@ -392,10 +387,10 @@ module bl_flit_tx #(
     /* verilator lint_on UNUSEDSIGNAL */
   end
 
-  // half-flit source
-  source_e source;
-  logic [HALF_WIDTH-1:0] init_half;
-  logic [HALF_WIDTH-1:0] ack_half;
+  // payload source, each one placed where its beat carries it
+  logic [PHY_WIDTH-1:0] init_beat;
+  logic [PHY_WIDTH-1:0] ack_beat;
+  logic [PHY_WIDTH-1:0] replay_beat;
 
   always_comb begin
     if (beat1_r) begin
@@ -411,15 +406,15 @@ module bl_flit_tx #(
     end else begin
       source = SRC_ACK;
     end
-    init_half = beat1_r ? init_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : init_payload[HALF_BYTES-1:0];
-    ack_half = beat1_r ? ack_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES] : ack_payload[HALF_BYTES-1:0];
-    case (source)
-      SRC_DATA:   half = data_half;
-      SRC_REPLAY: half = replay_half;
-      SRC_INIT:   half = init_half;
-      SRC_TIME:   half = time_half;
-      default:    half = ack_half;
-    endcase
+    if (beat1_r) begin
+      init_beat = {32'h0, init_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES]};
+      ack_beat = {32'h0, ack_payload[FLIT_PAYLOAD_BYTES-1:HALF_BYTES]};
+      replay_beat = replay_row;
+    end else begin
+      init_beat = {init_payload[HALF_BYTES-1:0], 32'h0};
+      ack_beat = {ack_payload[HALF_BYTES-1:0], 32'h0};
+      replay_beat = {replay_row[PHY_WIDTH-1:32], 32'h0};
+    end
   end
 
   // flit header
@@ -445,18 +440,24 @@ module bl_flit_tx #(
   end
 
   // crc across the two beats
-  logic [PHY_WIDTH-1:0] beat0;
   logic [PHY_WIDTH-1:0] beat_nxt;
   logic [31:0] crc;
 
-  assign beat0 = {half, header};
-  assign beat_nxt = beat1_r ? {crc, half} : beat0;
+  always_comb begin
+    beat = beat1_r ? '0 : PHY_WIDTH'(header);
+    beat = beat | data_beat;
+    beat = beat | ({PHY_WIDTH{source == SRC_REPLAY}} & replay_beat);
+    beat = beat | ({PHY_WIDTH{source == SRC_INIT}} & init_beat);
+    beat = beat | ({PHY_WIDTH{source == SRC_ACK}} & ack_beat);
+    beat = beat | ({PHY_WIDTH{source == SRC_TIME && !beat1_r}} & time_beat);
+  end
+  assign beat_nxt = {beat[PHY_WIDTH-1-:32] | (beat1_r ? crc : 32'h0), beat[PHY_WIDTH-33:0]};
 
   bl_flit_tx_crc u_crc (
     .i_clk       (i_clk),
     .i_beat0_load(start),
-    .i_beat0     (beat0),
-    .i_beat1     (half),
+    .i_beat1     (beat1_r),
+    .i_beat      (beat),
     .o_crc       (crc)
   );
 
@@ -572,6 +573,9 @@ module bl_flit_tx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) send_time |-> TIME_EN);
   debt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r <= 2'd1);
+  debt_after_flit_sent :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+      send_data || send_replay |=> debt_r <= 2'd1);
   data_only_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       send_data || send_replay |-> link_active && i_tx_enable);
