@@ -10,7 +10,17 @@ concurrent assertions. Results go to ``$(BUILD)/formal``, one folder per
 proof task.
 
 The segment-buffer read allocator proof (``rd_alloc``) is described with its
-unit in ``segbuf.rst``.
+unit in ``segbuf.rst``, and the credit-conservation proof (``sched_credit``)
+with the scheduler in ``sched.rst``.
+
+Each property module also carries its properties and environment rules as
+concurrent assertions outside ``FORMAL``. ``make formal-sim``, which ``make
+formal`` runs, simulates the ``rd_alloc`` and ``sched_credit`` modules under
+Verilator with ``--assert``, driven by ``formal/tb_rd_alloc.sv`` and
+``formal/tb_sched_credit.sv``. Their inputs are drawn at random on seeds 1 to
+4 within the environment rules, for 20,000 cycles each, and an assumption
+that fires fails the run. The go-back-N module is only elaborated by
+Verilator, with no simulation driving it.
 
 Go-back-N transmit state
 ------------------------
@@ -98,7 +108,8 @@ so every outstanding flit is acknowledged within 80.
 
 The same properties, and the environment rules as assumptions, are written as
 concurrent assertions in the property module outside ``FORMAL``. Verilator
-elaborates them (``--lint-only --assert``) but no simulation drives the module.
+elaborates them (``--lint-only --assert``) but no simulation drives the module
+yet.
 The window and pointer properties are also concurrent assertions in
 ``bl_flit_tx_replay`` itself.
 
