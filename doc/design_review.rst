@@ -72,17 +72,17 @@ First review
      - high
      - TIME ranks below new DATA with a bounded wait, the queueing budget is
        25 cycles, and two pipeline stages were removed.
-     - ``make top`` test ``latency`` (worst beat within the target, see the
-       README). Open: no frame pulse is placed in the burst yet.
+     - ``make top`` tests ``latency`` (worst beat within the target, see the
+       README) and ``latency_time`` (frame pulses swept through the bursts, so
+       that TIME flits fall between the burst's DATA flits).
    * - 7
      - Synchronized channels with equal tails all write one segment-buffer
        bank.
      - high
      - Word ``k`` of channel ``c`` lies in bank ``(k + c) mod 4``.
-     - ``make unit-segbuf_alloc`` (equal tails on all 16 channels); ``make
-       top`` test ``latency`` requires that no paced source sees TREADY low.
-       Open: that check still fails for one or two cycles per sample period,
-       because all 16 two-beat writes are requested in the same cycle.
+     - ``make unit-ingress`` (16 ports at one beat per cycle, 16 sparse
+       sources); ``make top`` test ``latency`` requires that no paced source
+       sees TREADY low.
    * - 8
      - The cell budget cannot hold the storage the plan needs when every flop
        has a hold multiplexer.
@@ -90,7 +90,7 @@ First review
      - Wide register groups are clock-gated, link pointers move to a RAM bank
        and the free list is a bitmap.
      - ``make synth`` reports cells per unit. Open: the design is over the
-       target (see the README).
+       target (see the README and the area revision below).
    * - 9
      - Fixed lane maps cannot carry admissible rate sets such as four
        channels at 1,433 bytes per 256 cycles.
@@ -143,8 +143,9 @@ Second review
      - A resuming side and a fresh side with seen set agree, seen is kept
        through a retrain, and both resume from the exchanged sequence numbers.
      - ``make model`` (link model: the liveness property fails without the
-       rule and passes with it). Open: a top-level forced retrain during the
-       handshake.
+       rule and passes with it); ``make top`` test ``retrain_one_active`` at
+       PHY latencies 8/8 and 16/16 (training dropped while one side is
+       ACTIVE and the other still in INIT: no loss, no peer reset counted).
    * - 3
      - Reservations raised while the link runs take effect at a resuming
        retrain while the old pool is still occupied, so more segments can be
@@ -161,9 +162,9 @@ Second review
      - high
      - Every response queued or being assembled is discarded when the peer
        is lost.
-     - ``bl_tunnel`` discards every queued response on a flush, checked by
-       a scratch testbench only. Open: a top-level test of this exact order
-       (far response queued, then the near die reset, then a new read).
+     - ``make top`` test ``tunnel_rsp_before_reset`` (the far response is
+       released while the near die is in reset, and the first read after
+       the reset completes with its own data).
    * - 5
      - With every tail at byte 4, two-beat operations of 4-byte samples keep
        straddling two words and need 4.9 bank writes per cycle.
@@ -180,3 +181,90 @@ Second review
        including received DATA and unsent ack or credit news.
      - ``make top`` test ``lp_one_sided`` (one die with low power enabled,
        the other without: acks within 13 cycles, no replay or retrain).
+   * - 7
+     - A low-power request hangs the link when the ACK that returns a credit
+       is lost just before entry, because the peer's data waits on that
+       credit and the requesting side has stopped sending.
+     - high
+     - Until the PHY acknowledges, the requesting side drops its request for
+       a few cycles in every INIT period and lets a due ACK refresh leave, and
+       a side with data blocked on credit counts as busy.
+     - ``make top`` tests ``lp_lost_credit_ab`` and ``lp_lost_credit_ba``
+       (every byte delivered without a replay-limit retrain).
+   * - 8
+     - A low-power entry delay shorter than the PHY latency lets a flit in
+       flight reach a side that has seen the acknowledgement.
+     - medium
+     - The PHY acknowledges low power only after delivering every beat in
+       flight (a rule of the PHY interface in ``interface.rst``).
+     - The PHY model obeys the rule and the testbench asserts that no beat
+       arrives while the acknowledge is high; ``make top`` test
+       ``lp_short_delay`` at PHY latencies 8/8 and 16/16.
+
+Area revision
+-------------
+
+The plan was revised for area after the first full synthesis, and the
+revision was reviewed by a reviewer who had no part in it, with a small cycle
+model and trial mappings.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - cover
+   * - 12
+     - With one bank per read entry per cycle, a flit of seven words of one
+       segment completes seven cycles after its first read, so a small
+       assembly buffer cannot keep line rate.
+     - high
+     - The entry at the head of the read allocator's rotating order takes
+       every bank of its next four words.
+     - ``make formal`` (read-allocator proof) and the assertion
+       ``a_top_full`` in ``bl_segbuf_rd_alloc``; ``make top`` tests
+       ``efficiency`` and ``latency`` with the three-flit assembly buffer.
+   * - 13
+     - Two-entry egress buffers, the 16-way bank write selects and a
+       three-flit assembly buffer overrun the units' budgets by about 9,000
+       cells.
+     - high
+     - One output register per egress port, with a refused beat dropped and
+       read again from its slot, and budgets stated beside a bottom-up
+       estimate.
+     - ``make synth`` (cells per unit); ``make top`` tests
+       ``egress_stall_all`` (random stalls on every port at full rate) and
+       ``one_channel_rate`` (one port at a beat per cycle), and ``make
+       unit-rxbuf``. Open: ``one_channel_rate`` and the unit testbench's
+       shared-rate case fail (see the known issues).
+   * - 14
+     - Without the receiver's rotator, a tunnel segment is not realigned for
+       ``bl_tunnel``.
+     - medium
+     - The receiver extracts a tunnel segment with a word select and one
+       funnel shift.
+     - ``make unit-flit_rx_unpack`` (tunnel and stream headers at every
+       offset 0 to 53, checked against its model). The transmitter now opens
+       a flit for every tunnel segment, so at the top level only offset 0
+       occurs, and ``make top`` test ``tunnel_offsets`` fails its coverage of
+       the other offsets (a known issue).
+   * - 15
+     - A replay of two three-piece flits raises the piece debt to one, and an
+       already planned three-piece flit would raise it to two.
+     - high
+     - Any flit, new or replayed, that would raise the debt above one waits
+       for one empty slot.
+     - ``make top`` test ``debt_replay`` (the wire monitor checks the debt
+       after every flit) with the transmitter's assertion on the debt and the
+       receiver's assertion on its flit storage.
+   * - 16
+     - One beat closes a segment at 56 bytes and a second at TLAST while
+       only one descriptor entry is free, and the eop is lost.
+     - high
+     - A close waits for a free descriptor entry, and the bytes behind it
+       stay in the port's buffer.
+     - ``make unit-ingress`` (the exact case, and full descriptor queues);
+       ``make top`` test ``close_two_blocked`` (the channel's credit blocked).
