@@ -28,7 +28,7 @@ First review
      - ``make model`` (transmit pipeline model: piece queue bound of four,
        replay with the debt rule); ``make unit-gbn`` (CRC errors inside
        three-piece bursts); ``make top`` test ``crc_three_piece``. The
-       receiver asserts in every simulation that its flit queue never
+       receiver asserts in every simulation that its flit storage never
        overflows.
    * - 2
      - After a one-sided reset, an ACTIVE side takes every later fresh INIT
