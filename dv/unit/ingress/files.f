@@ -1,0 +1,2 @@
+bl_ingress_pair.sv
+tb_ingress.sv
