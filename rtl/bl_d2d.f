@@ -4,9 +4,9 @@ bl_ram_1rw.sv
 bl_clock_gate.sv
 bl_crc32.sv
 bl_ingress_port.sv
-bl_ingress_lane.sv
+bl_ingress_pack.sv
 bl_ingress.sv
-bl_segbuf_wr_alloc.sv
+bl_segbuf_wr_arb.sv
 bl_segbuf_rd_alloc.sv
 bl_segbuf_desc_queue.sv
 bl_segbuf.sv

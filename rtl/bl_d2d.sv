@@ -126,15 +126,14 @@ module bl_d2d #(
 
   // ingress to segment buffer
   logic [NUM_CHANNELS-1:0] wr_req;
-  logic [NUM_CHANNELS-1:0][SEGBUF_BANKS-1:0] wr_banks;
+  logic [NUM_CHANNELS-1:0][SEGBUF_BANKS-1:0] wr_bank;
+  logic [NUM_CHANNELS-1:0][$clog2(SEGBUF_REGION_WORDS)-1:0] wr_word;
   logic [NUM_CHANNELS-1:0] wr_grant;
-  logic [NUM_CHANNELS-1:0][$clog2(INGRESS_LANES)-1:0] wr_lane;
-  logic [SEGBUF_BANKS-1:0] bank_wr_en;
-  logic [SEGBUF_BANKS-1:0][$clog2(SEGBUF_BANK_DEPTH)-1:0] bank_wr_addr;
-  logic [SEGBUF_BANKS-1:0][63:0] bank_wr_data;
-  logic [SEGBUF_BANKS-1:0][7:0] bank_wr_mask;
+  logic [NUM_CHANNELS-1:0][INGRESS_SLOTS-1:0][AXIS_DATA_WIDTH-1:0] slot_data;
+  logic [NUM_CHANNELS-1:0][INGRESS_SLOTS-1:0][2:0] slot_end;
   logic [NUM_CHANNELS-1:0] desc_push;
   seg_desc_t [NUM_CHANNELS-1:0] desc_in;
+  logic [NUM_CHANNELS-1:0] desc_done;
   logic [NUM_CHANNELS-1:0][1:0] desc_free;
   logic [NUM_CHANNELS-1:0][$clog2(SEGBUF_REGION_WORDS):0] region_head;
 
@@ -325,15 +324,14 @@ module bl_d2d #(
     .i_s_axis_tuser (i_s_axis_tuser),
     .i_hold_cycles  (cfg.hold_cycles),
     .o_wr_req       (wr_req),
-    .o_wr_banks     (wr_banks),
+    .o_wr_bank      (wr_bank),
+    .o_wr_word      (wr_word),
     .i_wr_grant     (wr_grant),
-    .i_wr_lane      (wr_lane),
-    .o_bank_wr_en   (bank_wr_en),
-    .o_bank_wr_addr (bank_wr_addr),
-    .o_bank_wr_data (bank_wr_data),
-    .o_bank_wr_mask (bank_wr_mask),
+    .o_slot_data    (slot_data),
+    .o_slot_end     (slot_end),
     .o_desc_push    (desc_push),
     .o_desc         (desc_in),
+    .o_desc_done    (desc_done),
     .i_desc_free    (desc_free),
     .i_region_head  (region_head),
     .o_busy         (ingress_busy)
@@ -345,15 +343,14 @@ module bl_d2d #(
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_wr_req         (wr_req),
-    .i_wr_banks       (wr_banks),
+    .i_wr_bank        (wr_bank),
+    .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),
-    .o_wr_lane        (wr_lane),
-    .i_bank_wr_en     (bank_wr_en),
-    .i_bank_wr_addr   (bank_wr_addr),
-    .i_bank_wr_data   (bank_wr_data),
-    .i_bank_wr_mask   (bank_wr_mask),
+    .i_slot_data      (slot_data),
+    .i_slot_end       (slot_end),
     .i_desc_push      (desc_push),
     .i_desc           (desc_in),
+    .i_desc_done      (desc_done),
     .o_desc_free      (desc_free),
     .o_region_head    (region_head),
     .o_desc_valid     (desc_valid),

@@ -1,6 +1,5 @@
 module bl_ingress_port #(
-  parameter int unsigned CHANNEL   = 0,
-  parameter int unsigned PAIR_WAIT = 5
+  parameter int unsigned CHANNEL = 0
 ) (
   input logic i_clk,
   input logic i_rst_n,
@@ -13,20 +12,19 @@ module bl_ingress_port #(
   input  logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_tuser,
 
   input logic [7:0] i_hold_limit,
+  input logic       i_hold_one,
 
-  output logic                            o_wr_req,
-  output logic [bl_pkg::SEGBUF_BANKS-1:0] o_wr_banks,
-  input  logic                            i_wr_grant,
+  output logic                                           o_wr_req,
+  output logic [                 bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
+  output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_wr_word,
+  input  logic                                           i_wr_grant,
 
-  output logic                                                                        o_op_head,
-  output logic                                                                        o_op_both,
-  output logic [                                    2:0]                              o_op_byte,
-  output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0]                              o_op_word,
-  output logic [                                    1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] o_entry_data,
-  output logic [                                    1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_entry_keep,
+  output logic [bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] o_slot_data,
+  output logic [bl_pkg::INGRESS_SLOTS-1:0][                        2:0] o_slot_end,
 
   output logic                                                      o_desc_push,
   output bl_pkg::seg_desc_t                                         o_desc,
+  output logic                                                      o_desc_done,
   input  logic              [                                  1:0] i_desc_free,
   input  logic              [$clog2(bl_pkg::SEGBUF_REGION_WORDS):0] i_region_head,
 
@@ -35,450 +33,409 @@ module bl_ingress_port #(
 
   import bl_pkg::*;
 
+  localparam int unsigned BYTES = AXIS_KEEP_WIDTH;
+  localparam int unsigned BYTE_WIDTH = $clog2(BYTES);
+  localparam int unsigned COUNT_WIDTH = BYTE_WIDTH + 1;
   localparam int unsigned WORD_WIDTH = $clog2(SEGBUF_REGION_WORDS);
   localparam int unsigned PTR_WIDTH = WORD_WIDTH + 1;
-  localparam int unsigned TAIL_WIDTH = PTR_WIDTH + 3;
-  localparam int unsigned COUNT_WIDTH = $clog2(AXIS_KEEP_WIDTH) + 1;
-  localparam int unsigned OP_BYTES_WIDTH = COUNT_WIDTH + 1;
-  localparam int unsigned TOTAL_WIDTH = SEG_LEN_WIDTH + 1;
-  localparam logic [1:0] BANK_BASE = 2'(CHANNEL % SEGBUF_BANKS);
+  localparam int unsigned TAIL_WIDTH = PTR_WIDTH + BYTE_WIDTH;
+  localparam int unsigned TOTAL_WIDTH = SEG_LEN_WIDTH;
+  localparam int unsigned BANK_WIDTH = $clog2(SEGBUF_BANKS);
+  localparam logic [BANK_WIDTH-1:0] BANK_BASE = BANK_WIDTH'(CHANNEL % SEGBUF_BANKS);
   localparam logic [TOTAL_WIDTH-1:0] SEG_FULL = TOTAL_WIDTH'(SEG_MAX_BYTES);
   localparam logic [PTR_WIDTH:0] REGION_LIMIT = (PTR_WIDTH + 1)'(SEGBUF_REGION_WORDS);
-  localparam int unsigned WAIT_WIDTH = $clog2(PAIR_WAIT + 1);
-
-  // port state as seen by the planner
-  typedef struct packed {
-    logic [1:0] valid;
-    logic head;
-    logic [1:0][COUNT_WIDTH-1:0] count;
-    logic [1:0] last;
-    logic [TAIL_WIDTH-1:0] tail;
-    logic [SEG_LEN_WIDTH-1:0] seg_len;
-    logic eop_pending;
-    logic [7:0] hold_count;
-    logic [WAIT_WIDTH-1:0] wait_count;
-    logic [2:0] desc_room;
-  } port_state_t;
-
-  // planned action for the next cycle
-  typedef struct packed {
-    logic req;
-    logic local_op;
-    logic close_only;
-    logic both;
-    logic [1:0] pop;
-    logic last;
-    logic [OP_BYTES_WIDTH-1:0] bytes;
-    logic [SEGBUF_BANKS-1:0] banks;
-  } plan_t;
+  localparam logic [BYTE_WIDTH-1:0] WORD_END = BYTE_WIDTH'(BYTES - 1);
 
   logic tready_r;
-  logic accept;
-
-  logic [1:0] valid_r;
-  logic head_r;
-  logic tail_slot_r;
-  logic [1:0] load;
-  logic [1:0] entry_clk;
-  logic [1:0][AXIS_DATA_WIDTH-1:0] entry_data;
-  logic [1:0][AXIS_KEEP_WIDTH-1:0] entry_keep;
-  logic [1:0] entry_last;
-  logic [1:0][AXIS_USER_WIDTH-1:0] entry_user;
-  logic [1:0][COUNT_WIDTH-1:0] entry_count;
-  logic [COUNT_WIDTH-1:0] in_count;
-
   logic [TAIL_WIDTH-1:0] tail_r;
+  logic [PTR_WIDTH-1:0] next_r;
+  logic inflight_r;
   logic [SEG_LEN_WIDTH-1:0] seg_len_r;
   logic mid_packet_r;
   logic in_packet_r;
-  logic eop_pending_r;
   logic [AXIS_USER_WIDTH-1:0] tuser_r;
-  logic [7:0] hold_count_r;
-  logic [WAIT_WIDTH-1:0] wait_count_r;
-  logic [1:0] inflight_r;
-  plan_t plan_r;
+  logic [7:0] age_r;
+  logic expire_r;
+  logic pend_r;
+  seg_desc_t pend_desc_r;
+  logic [INGRESS_SLOTS-1:0] end_flag_r;
+  logic [INGRESS_SLOTS-1:0][BYTE_WIDTH-1:0] slot_end_r;
 
-  logic stage_push_r;
-  seg_desc_t stage_desc_r;
-  logic desc_push_r;
-  seg_desc_t desc_r;
+  // accepted beat
+  logic accept;
+  logic [COUNT_WIDTH-1:0] count;
+  logic [PTR_WIDTH-1:0] tail_word;
+  logic [BYTE_WIDTH-1:0] tail_byte;
+  logic [COUNT_WIDTH-1:0] fill;
+  logic [TOTAL_WIDTH-1:0] total;
+  logic [TOTAL_WIDTH-1:0] rest;
+  logic [TAIL_WIDTH-1:0] end_pos;
+  logic [PTR_WIDTH-1:0] close_word;
+  logic [AXIS_USER_WIDTH-1:0] packet_tuser;
 
-  // skid entries, gated per entry
-  assign accept = i_tvalid && tready_r && i_rst_n;
+  assign accept    = i_tvalid && tready_r;
+  assign tail_word = tail_r[TAIL_WIDTH-1:BYTE_WIDTH];
+  assign tail_byte = tail_r[BYTE_WIDTH-1:0];
 
   always_comb begin
-    in_count = '0;
-    for (int i = 0; i < AXIS_KEEP_WIDTH; i++) begin
-      in_count = in_count + COUNT_WIDTH'(i_tkeep[i]);
+    count = '0;
+    if (accept) begin
+      for (int i = 0; i < BYTES; i++) begin
+        count = count + COUNT_WIDTH'(i_tkeep[i]);
+      end
     end
   end
 
-  for (genvar e = 0; e < 2; e++) begin : g_entry
-    assign load[e] = accept && (tail_slot_r == 1'(e));
+  assign fill         = COUNT_WIDTH'(tail_byte) + count;
+  assign total        = seg_len_r + TOTAL_WIDTH'(count);
+  assign end_pos      = tail_r + TAIL_WIDTH'(count);
+  assign close_word   = end_pos[TAIL_WIDTH-1:BYTE_WIDTH] + PTR_WIDTH'(end_pos[BYTE_WIDTH-1:0] != '0);
+  assign packet_tuser = in_packet_r ? tuser_r : i_tuser;
 
-    bl_clock_gate u_gate (
-      .i_clk    (i_clk),
-      .i_en     (load[e]),
-      .i_test_en(1'b0),
-      .o_gclk   (entry_clk[e])
-    );
+  // compaction into the buffer; each byte loads from one network position
+  logic [BYTES-1:0][7:0] packed_bytes;
+  logic [BYTES-1:0] kept;
+  logic [BYTES-1:0] position_load;
+  logic [BYTES-1:0] open_position;
 
-    logic [AXIS_DATA_WIDTH-1:0] entry_data_r;
-    logic [AXIS_KEEP_WIDTH-1:0] entry_keep_r;
-    logic entry_last_r;
-    logic [AXIS_USER_WIDTH-1:0] entry_user_r;
-    logic [COUNT_WIDTH-1:0] entry_count_r;
+  bl_ingress_pack u_pack (
+    .i_data  (i_tdata),
+    .i_keep  (i_tkeep),
+    .i_offset(tail_byte),
+    .o_data  (packed_bytes)
+  );
 
-    always_ff @(posedge entry_clk[e]) begin
-      entry_data_r  <= i_tdata;
-      entry_keep_r  <= i_tkeep;
-      entry_last_r  <= i_tlast;
-      entry_user_r  <= i_tuser;
-      entry_count_r <= in_count;
+  always_comb begin
+    for (int j = 0; j < BYTES; j++) begin
+      kept[j] = count > COUNT_WIDTH'(j);
     end
-
-    assign entry_data[e]  = entry_data_r;
-    assign entry_keep[e]  = entry_keep_r;
-    assign entry_last[e]  = entry_last_r;
-    assign entry_user[e]  = entry_user_r;
-    assign entry_count[e] = entry_count_r;
   end
 
-  // execute the planned action
-  logic go;
-  logic [OP_BYTES_WIDTH-1:0] go_bytes;
-  logic [TOTAL_WIDTH-1:0] total;
-  logic seg_full;
-  logic [TAIL_WIDTH-1:0] tail_add;
-  logic [AXIS_USER_WIDTH-1:0] op_user;
-  logic decided;
-  seg_desc_t new_desc;
+  assign position_load = (kept << tail_byte) | (kept >> (BYTE_WIDTH'(BYTES - 1) - tail_byte) >> 1);
+  assign open_position = {BYTES{1'b1}} << tail_byte;
 
-  port_state_t next_state;
-  logic [1:0] valid_nxt;
-  logic head_nxt;
-  logic [TAIL_WIDTH-1:0] tail_nxt;
+  for (genvar s = 0; s < INGRESS_SLOTS; s++) begin : g_slot
+    for (genvar p = 0; p < BYTES; p++) begin : g_byte
+      logic byte_load;
+      logic byte_clk;
+      logic [7:0] byte_r;
+
+      // positions at or above the fill offset belong to the open word
+      assign byte_load = position_load[p] && (open_position[p] == (tail_word[0] == 1'(s)));
+
+      bl_clock_gate u_gate (
+        .i_clk    (i_clk),
+        .i_en     (byte_load),
+        .i_test_en(1'b0),
+        .o_gclk   (byte_clk)
+      );
+
+      always_ff @(posedge byte_clk) begin
+        byte_r <= packed_bytes[p];
+      end
+
+      assign o_slot_data[s][8*p+:8] = byte_r;
+    end
+  end
+
+  // closes of this cycle, oldest first: the pending close, then at 56 bytes,
+  // then at TLAST or on the hold timer
+  logic open_r;
+  logic expire;
+  logic close_full;
+  logic close_end;
+  logic close_rest;
+  logic room;
+  logic pend_push;
+  logic pend_free;
+  logic [PTR_WIDTH-1:0] pend_end;
+  logic [PTR_WIDTH-1:0] pend_ahead;
+  logic pend_done;
+  seg_desc_t close_desc;
+  logic [PTR_WIDTH-1:0] close_end_word;
+  logic close_blocked;
+  logic close_valid;
+  logic close_push;
+  logic close_take;
+
+  assign open_r     = seg_len_r != '0;
+  assign expire     = open_r ? expire_r : i_hold_one;
+  assign close_full = total >= SEG_FULL;
+  assign rest       = close_full ? total - SEG_FULL : total;
+  assign close_end  = (accept && i_tlast) || (expire && !close_full && total != '0);
+  assign close_rest = close_full && rest != '0 && ((accept && i_tlast) || i_hold_one);
+  assign room       = i_desc_free != 2'd0;
+
+  // a zero-length segment shares the last word of the segment before it, so
+  // it waits until that segment is done
+  assign pend_push = pend_r && room && (pend_desc_r.length != '0 || end_flag_r == '0);
+  assign pend_free = !pend_r || pend_push;
+  assign pend_end  = tail_word - PTR_WIDTH'(seg_len_r[SEG_LEN_WIDTH-1:BYTE_WIDTH]);
+  assign pend_ahead = next_r - pend_end;
+  assign pend_done  = pend_desc_r.length == '0 || !pend_ahead[PTR_WIDTH-1];
+
+  always_comb begin
+    close_desc       = '0;
+    close_desc.sop   = !mid_packet_r;
+    close_desc.tuser = packet_tuser;
+    if (close_full) begin
+      close_desc.length = SEG_LEN_WIDTH'(SEG_MAX_BYTES);
+      close_desc.eop    = accept && i_tlast && rest == '0;
+      close_end_word    = tail_word + PTR_WIDTH'(1);
+    end else begin
+      close_desc.length = total;
+      close_desc.eop    = accept && i_tlast;
+      close_end_word    = close_word;
+    end
+  end
+
+  assign close_valid   = close_full || close_end;
+  assign close_blocked = close_desc.length == '0 && end_flag_r != '0;
+  assign close_push    = close_valid && room && !pend_push && !close_blocked;
+  assign close_take    = close_push || (close_valid && pend_free);
+
+  // descriptor push; a segment is done when its last word was granted earlier
+  logic push;
+  logic push_done;
+  seg_desc_t push_desc;
+  logic push_slot;
+
+  assign push      = pend_push || close_push;
+  assign push_desc = pend_push ? pend_desc_r : close_desc;
+  assign push_slot = pend_push ? !pend_end[0] : !close_end_word[0];
+  assign push_done = push && (pend_push ? pend_done
+                                        : close_desc.length == '0 || close_end_word == next_r);
+
+  // pending close
+  logic pend_nxt;
+  seg_desc_t pend_desc_nxt;
+
+  always_comb begin
+    pend_nxt      = pend_r && !pend_push;
+    pend_desc_nxt = pend_desc_r;
+    if (close_rest) begin
+      pend_nxt             = 1'b1;
+      pend_desc_nxt.length = rest;
+      pend_desc_nxt.sop    = 1'b0;
+      pend_desc_nxt.eop    = accept && i_tlast;
+      pend_desc_nxt.tuser  = packet_tuser;
+    end else if (close_take && !close_push) begin
+      pend_nxt      = 1'b1;
+      pend_desc_nxt = close_desc;
+    end
+  end
+
+  // open segment and fill position
   logic [SEG_LEN_WIDTH-1:0] seg_len_nxt;
   logic mid_packet_nxt;
-  logic in_packet_nxt;
-  logic eop_pending_nxt;
-  logic [AXIS_USER_WIDTH-1:0] tuser_nxt;
-  logic [7:0] hold_count_nxt;
-  logic [WAIT_WIDTH-1:0] wait_count_nxt;
-  logic [1:0] inflight_nxt;
+  logic [TAIL_WIDTH-1:0] tail_nxt;
+  logic word_closed;
+  logic word_done;
 
-  assign go = plan_r.local_op || (plan_r.req && i_wr_grant);
-  assign go_bytes = plan_r.close_only ? '0 : plan_r.bytes;
-  assign total = TOTAL_WIDTH'(seg_len_r) + TOTAL_WIDTH'(go_bytes);
-  assign seg_full = total >= SEG_FULL;
-  assign tail_add = tail_r + TAIL_WIDTH'(go_bytes);
-  assign op_user = in_packet_r ? tuser_r : entry_user[head_r];
+  assign word_closed = (close_take && !close_full) || close_rest;
+  assign word_done   = fill[BYTE_WIDTH] || (word_closed && fill != '0);
+  assign tail_nxt    = word_closed ? {close_word, BYTE_WIDTH'(0)} : end_pos;
 
   always_comb begin
-    new_desc = '0;
-    new_desc.sop = !mid_packet_r;
-    if (plan_r.close_only) begin
-      new_desc.length = seg_len_r;
-      new_desc.eop = eop_pending_r;
-      new_desc.tuser = tuser_r;
+    if (close_full) begin
+      seg_len_nxt = close_rest ? '0 : rest;
     end else begin
-      new_desc.length = seg_full ? SEG_LEN_WIDTH'(SEG_MAX_BYTES) : SEG_LEN_WIDTH'(total);
-      new_desc.eop = plan_r.last && (total <= SEG_FULL);
-      new_desc.tuser = op_user;
-    end
-  end
-
-  assign decided = go && (plan_r.close_only || plan_r.last || seg_full);
-
-  always_comb begin
-    valid_nxt = valid_r;
-    head_nxt = head_r;
-    tail_nxt = tail_r;
-    seg_len_nxt = seg_len_r;
-    mid_packet_nxt = mid_packet_r;
-    in_packet_nxt = in_packet_r;
-    eop_pending_nxt = eop_pending_r;
-    tuser_nxt = tuser_r;
-    hold_count_nxt = (hold_count_r == 8'hff) ? hold_count_r : hold_count_r + 8'd1;
-
-    if (go) begin
-      if (plan_r.close_only) begin
-        // hold-timer close, or the eop half of a close at 56 bytes
-        tail_nxt = round_up(tail_r);
-        seg_len_nxt = '0;
-        mid_packet_nxt = !eop_pending_r;
-        eop_pending_nxt = 1'b0;
-      end else begin
-        valid_nxt[head_r] = 1'b0;
-        if (plan_r.pop[1]) begin
-          valid_nxt[!head_r] = 1'b0;
-        end
-        head_nxt = head_r ^ plan_r.pop[0];
-        tuser_nxt = op_user;
-        in_packet_nxt = !plan_r.last;
-        tail_nxt = plan_r.last ? round_up(tail_add) : tail_add;
-
-        if (seg_full) begin
-          seg_len_nxt = SEG_LEN_WIDTH'(total - SEG_FULL);
-          mid_packet_nxt = !(plan_r.last && total == SEG_FULL);
-          eop_pending_nxt = plan_r.last && total != SEG_FULL;
-          hold_count_nxt = 8'd1;
-        end else if (plan_r.last) begin
-          seg_len_nxt = '0;
-          mid_packet_nxt = 1'b0;
-        end else begin
-          seg_len_nxt = SEG_LEN_WIDTH'(total);
-          // a first byte in the head beat is credited with the cycles it
-          // waited at the head, which never exceed its age
-          if (seg_len_r == '0) begin
-            hold_count_nxt = 8'd1 + ((entry_count[head_r] != '0) ? 8'(wait_count_r) : 8'd0);
-          end
-        end
-      end
+      seg_len_nxt = close_take ? '0 : total;
     end
 
-    if (accept) begin
-      valid_nxt[tail_slot_r] = 1'b1;
-    end
-  end
-
-  assign inflight_nxt = inflight_r + 2'(decided) - 2'(desc_push_r);
-
-  // age of a head beat that has no partner yet; a hold-timer close leaves the
-  // beat in place, so its age carries over to the next segment's timer
-  always_comb begin
-    if ((go && !plan_r.close_only) || !valid_nxt[head_nxt]) begin
-      wait_count_nxt = '0;
-    end else if (wait_count_r == WAIT_WIDTH'(PAIR_WAIT)) begin
-      wait_count_nxt = wait_count_r;
+    if (close_rest) begin
+      mid_packet_nxt = !(accept && i_tlast);
+    end else if (close_take) begin
+      mid_packet_nxt = !close_desc.eop;
     end else begin
-      wait_count_nxt = wait_count_r + 1'b1;
+      mid_packet_nxt = mid_packet_r;
     end
   end
 
-  // the planner sees the state after this cycle
-  always_comb begin
-    next_state.valid = valid_nxt;
-    next_state.head  = head_nxt;
-    next_state.count = entry_count;
-    next_state.last  = entry_last;
-    if (accept) begin
-      next_state.count[tail_slot_r] = in_count;
-      next_state.last[tail_slot_r]  = i_tlast;
-    end
-    next_state.tail = tail_nxt;
-    next_state.seg_len = seg_len_nxt;
-    next_state.eop_pending = eop_pending_nxt;
-    next_state.hold_count = hold_count_nxt;
-    next_state.wait_count = wait_count_nxt;
-    next_state.desc_room = 3'(i_desc_free) - 3'(inflight_r) - 3'(decided);
-  end
+  // word requests, one word at a time in order
+  logic [PTR_WIDTH-1:0] waiting;
+  logic [PTR_WIDTH-1:0] next_nxt;
+  logic [BANK_WIDTH-1:0] bank;
 
-  plan_t plan_nxt;
+  assign waiting  = tail_word - next_r;
+  assign o_wr_req = waiting != '0 || word_done;
+  assign bank     = next_r[BANK_WIDTH-1:0] + BANK_BASE;
+  assign next_nxt = next_r + PTR_WIDTH'(i_wr_grant);
 
   always_comb begin
-    logic [COUNT_WIDTH-1:0] head_count;
-    logic [COUNT_WIDTH-1:0] second_count;
-    logic head_last;
-    logic second_valid;
-    logic [2:0] head_end;
-    logic both;
-    logic last;
-    logic [OP_BYTES_WIDTH-1:0] bytes;
-    logic [TOTAL_WIDTH-1:0] op_total;
-    logic [1:0] closes;
-    logic [4:0] op_end;
-    logic [1:0] words;
-    logic [PTR_WIDTH-1:0] used;
-    logic room_ok;
-    logic region_ok;
-    logic expired;
-    logic lone;
-    logic [1:0] bank_base;
-    logic [SEGBUF_BANKS-1:0] span;
+    o_wr_bank       = '0;
+    o_wr_bank[bank] = 1'b1;
+  end
 
-    head_count = next_state.count[next_state.head];
-    second_count = next_state.count[!next_state.head];
-    head_last = next_state.last[next_state.head];
-    second_valid = next_state.valid[!next_state.head];
-    head_end = next_state.tail[2:0] + head_count[2:0];
+  assign o_wr_word = next_r[WORD_WIDTH-1:0];
 
-    // a head beat that lands the tail on a word boundary goes alone
-    both = second_valid && !head_last && !(head_count != '0 && head_end == 3'd0);
-    last = both ? next_state.last[!next_state.head] : head_last;
-    bytes = OP_BYTES_WIDTH'(head_count) + (both ? OP_BYTES_WIDTH'(second_count) : '0);
-    op_total = TOTAL_WIDTH'(next_state.seg_len) + TOTAL_WIDTH'(bytes);
-    closes = 2'(op_total >= SEG_FULL) + 2'(last && op_total != SEG_FULL);
-    op_end = 5'(next_state.tail[2:0]) + 5'(bytes);
-    words = op_end[4:3] + 2'(op_end[2:0] != 3'd0);
-    used = next_state.tail[TAIL_WIDTH-1:3] - i_region_head;
-    room_ok = closes == 2'd0 || (!next_state.desc_room[2] && next_state.desc_room[1:0] >= closes);
-    region_ok = ({1'b0, used} + (PTR_WIDTH + 1)'(words)) <= REGION_LIMIT;
-    expired = next_state.seg_len != '0 && next_state.hold_count >= i_hold_limit;
+  // last byte of each word that becomes ready for writing
+  logic [INGRESS_SLOTS-1:0][BYTE_WIDTH-1:0] slot_end_nxt;
 
-    // a lone beat that leaves the tail inside a word waits a little for a
-    // partner, so sparse sources need about one bank write per two beats
-    lone = !second_valid && !head_last && head_count != '0 && head_end != 3'd0
-        && next_state.wait_count < WAIT_WIDTH'(PAIR_WAIT);
-
-    case (words)
-      2'd1:    span = 4'b0001;
-      2'd2:    span = 4'b0011;
-      2'd3:    span = 4'b0111;
-      default: span = 4'b0000;
-    endcase
-    bank_base = next_state.tail[4:3] + BANK_BASE;
-
-    plan_nxt = '0;
-    plan_nxt.both = both;
-    plan_nxt.last = last;
-    plan_nxt.bytes = bytes;
-    plan_nxt.pop = both ? 2'd2 : 2'd1;
-    if (next_state.eop_pending || expired) begin
-      plan_nxt.close_only = 1'b1;
-      plan_nxt.local_op   = !next_state.desc_room[2] && next_state.desc_room[1:0] != 2'd0;
-    end else if (next_state.valid[next_state.head] && room_ok) begin
-      if (bytes == '0) begin
-        plan_nxt.local_op = 1'b1;
-      end else if (region_ok && !lone) begin
-        plan_nxt.req   = 1'b1;
-        plan_nxt.banks = (SEGBUF_BANKS)'({span, span} >> (SEGBUF_BANKS - 32'(bank_base)));
-      end
+  always_comb begin
+    slot_end_nxt = slot_end_r;
+    if (word_done) begin
+      slot_end_nxt[tail_word[0]] = fill[BYTE_WIDTH] ? WORD_END : BYTE_WIDTH'(fill - 1'b1);
+    end
+    if (fill[BYTE_WIDTH] && fill[BYTE_WIDTH-1:0] != '0 && word_closed) begin
+      slot_end_nxt[!tail_word[0]] = BYTE_WIDTH'(fill[BYTE_WIDTH-1:0] - 1'b1);
     end
   end
 
-  // registered ready: room in the skid, the region and the descriptor queue
+  // segment-end flags; the word written this cycle reports its segment done
+  logic [INGRESS_SLOTS-1:0] end_flag_nxt;
+  logic written_slot;
+  logic written_end;
+
+  assign written_slot = !next_r[0];
+  assign written_end  = inflight_r && end_flag_r[written_slot];
+
+  always_comb begin
+    end_flag_nxt = end_flag_r;
+    if (written_end) begin
+      end_flag_nxt[written_slot] = 1'b0;
+    end
+    if (push && !push_done) begin
+      end_flag_nxt[push_slot] = 1'b1;
+    end
+  end
+
+  assign o_desc_push = push;
+  assign o_desc      = push_desc;
+  assign o_desc_done = written_end || push_done;
+
+  // hold timer, counted from the cycle of the segment's first byte
+  logic [7:0] age_nxt;
+
+  always_comb begin
+    if (seg_len_nxt == '0) begin
+      age_nxt = '0;
+    end else if (open_r && !close_full) begin
+      age_nxt = age_r + 8'd1;
+    end else begin
+      age_nxt = 8'd1;
+    end
+  end
+
+  // registered ready: buffer, region and descriptor room for any next beat.
+  // A beat can close two segments only when the open one may reach 56 bytes.
   logic tready_nxt;
+  logic [PTR_WIDTH-1:0] waiting_nxt;
+  logic [PTR_WIDTH-1:0] used_nxt;
+  logic span_two;
+
+  assign waiting_nxt = tail_nxt[TAIL_WIDTH-1:BYTE_WIDTH] - next_nxt;
+  assign span_two    = tail_nxt[BYTE_WIDTH-1:0] != '0;
+  assign used_nxt    = tail_nxt[TAIL_WIDTH-1:BYTE_WIDTH] - i_region_head;
 
   always_comb begin
-    logic [OP_BYTES_WIDTH:0] pending;
-    logic [OP_BYTES_WIDTH+1:0] reach;
-    logic [PTR_WIDTH:0] need;
-    logic [PTR_WIDTH-1:0] used;
+    logic slots_ok;
+    logic region_ok;
+    logic entry_ok;
+    logic two_closes;
+    logic desc_ok;
 
-    pending = '0;
-    for (int e = 0; e < 2; e++) begin
-      if (next_state.valid[e]) begin
-        pending = pending + (OP_BYTES_WIDTH + 1)'(next_state.count[e]);
-      end
+    slots_ok   = span_two ? waiting_nxt == '0 : waiting_nxt <= PTR_WIDTH'(1);
+    region_ok  = ({1'b0, used_nxt} + (PTR_WIDTH + 1)'(span_two) + 1'b1) <= REGION_LIMIT;
+    entry_ok   = i_desc_free == 2'd2 || (i_desc_free == 2'd1 && !push);
+    two_closes = seg_len_nxt >= SEG_LEN_WIDTH'(SEG_MAX_BYTES - BYTES);
+    if (pend_nxt) begin
+      desc_ok = entry_ok && !two_closes && pend_desc_nxt.length != '0;
+    end else begin
+      desc_ok = entry_ok || !two_closes;
     end
-    reach = (OP_BYTES_WIDTH + 2)'(next_state.tail[2:0]) + (OP_BYTES_WIDTH + 2)'(pending)
-          + (OP_BYTES_WIDTH + 2)'(2 * AXIS_KEEP_WIDTH - 1);
-    need = (PTR_WIDTH + 1)'(reach >> 3);
-    used = next_state.tail[TAIL_WIDTH-1:3] - i_region_head;
-    tready_nxt = !(&valid_nxt) && ({1'b0, used} + need <= REGION_LIMIT);
-  end
-
-  // descriptor pipeline, pushed two cycles after the decision to line up
-  // with the last bank write of the same operation
-  always_ff @(posedge i_clk) begin
-    stage_desc_r <= new_desc;
-    desc_r <= stage_desc_r;
-    tuser_r <= tuser_nxt;
+    tready_nxt = slots_ok && region_ok && desc_ok;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      tready_r <= 1'b1;
-      valid_r <= '0;
-      head_r <= 1'b0;
-      tail_slot_r <= 1'b0;
-      tail_r <= '0;
-      seg_len_r <= '0;
+      tready_r     <= 1'b1;
+      tail_r       <= '0;
+      next_r       <= '0;
+      inflight_r   <= 1'b0;
+      seg_len_r    <= '0;
       mid_packet_r <= 1'b0;
-      in_packet_r <= 1'b0;
-      eop_pending_r <= 1'b0;
-      hold_count_r <= '0;
-      wait_count_r <= '0;
-      inflight_r <= '0;
-      plan_r <= '0;
-      stage_push_r <= 1'b0;
-      desc_push_r <= 1'b0;
+      in_packet_r  <= 1'b0;
+      tuser_r      <= '0;
+      age_r        <= '0;
+      expire_r     <= 1'b0;
+      pend_r       <= 1'b0;
+      pend_desc_r  <= '0;
+      end_flag_r   <= '0;
+      slot_end_r   <= '0;
     end else begin
-      tready_r <= tready_nxt;
-      valid_r <= valid_nxt;
-      head_r <= head_nxt;
-      tail_slot_r <= tail_slot_r ^ accept;
-      tail_r <= tail_nxt;
-      seg_len_r <= seg_len_nxt;
+      tready_r     <= tready_nxt;
+      tail_r       <= tail_nxt;
+      next_r       <= next_nxt;
+      inflight_r   <= i_wr_grant;
+      seg_len_r    <= seg_len_nxt;
       mid_packet_r <= mid_packet_nxt;
-      in_packet_r <= in_packet_nxt;
-      eop_pending_r <= eop_pending_nxt;
-      hold_count_r <= hold_count_nxt;
-      wait_count_r <= wait_count_nxt;
-      inflight_r <= inflight_nxt;
-      plan_r <= plan_nxt;
-      stage_push_r <= decided;
-      desc_push_r <= stage_push_r;
+      if (accept) begin
+        in_packet_r <= !i_tlast;
+        tuser_r     <= packet_tuser;
+      end
+      age_r       <= age_nxt;
+      expire_r    <= age_nxt >= i_hold_limit;
+      pend_r      <= pend_nxt;
+      pend_desc_r <= pend_desc_nxt;
+      end_flag_r  <= end_flag_nxt;
+      slot_end_r  <= slot_end_nxt;
     end
   end
 
-  assign o_tready = tready_r && i_rst_n;
-  assign o_wr_req = plan_r.req;
-  assign o_wr_banks = plan_r.banks;
-  assign o_op_head = head_r;
-  assign o_op_both = plan_r.both;
-  assign o_op_byte = tail_r[2:0];
-  assign o_op_word = tail_r[WORD_WIDTH+2:3];
-  assign o_entry_data = entry_data;
-  assign o_entry_keep = entry_keep;
-  assign o_desc_push = desc_push_r;
-  assign o_desc = desc_r;
-  assign o_busy = (|valid_r) || seg_len_r != '0 || eop_pending_r || stage_push_r || desc_push_r;
-
-  function automatic logic [TAIL_WIDTH-1:0] round_up(input logic [TAIL_WIDTH-1:0] tail);
-    round_up = {tail[TAIL_WIDTH-1:3] + PTR_WIDTH'(tail[2:0] != 3'd0), 3'd0};
-  endfunction
+  assign o_tready   = tready_r && i_rst_n;
+  assign o_slot_end = slot_end_r;
+  assign o_busy     = waiting != '0 || inflight_r || seg_len_r != '0 || pend_r || end_flag_r != '0;
 
 `ifndef SYNTHESIS
   logic [PTR_WIDTH-1:0] used_now;
-  logic [4:0] op_end_now;
-  assign used_now   = tail_r[TAIL_WIDTH-1:3] - i_region_head;
-  assign op_end_now = 5'(tail_r[2:0]) + 5'(plan_r.bytes);
+  assign used_now = tail_word + PTR_WIDTH'(tail_byte != '0) - i_region_head;
 
-  a_accept_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> !valid_r[tail_slot_r]);
+  a_grant_has_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |-> o_wr_req)
+  else $error("ingress port %0d: grant without a request", CHANNEL);
 
-  a_grant_needs_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |-> plan_r.req);
+  a_waiting :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting <= PTR_WIDTH'(INGRESS_SLOTS))
+  else $error("ingress port %0d: %0d words waiting", CHANNEL, waiting);
 
-  a_req_or_local :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(plan_r.req && plan_r.local_op));
-
-  a_op_has_head :
+  a_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (go && !plan_r.close_only) |-> (valid_r[head_r] && (!plan_r.pop[1] || valid_r[!head_r])));
-
-  a_region_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (plan_r.req && i_wr_grant) |->
-      (32'(used_now) + 32'(op_end_now[4:3]) + 32'(op_end_now[2:0] != 3'd0)
-       <= SEGBUF_REGION_WORDS));
+    accept && tail_byte != '0 |-> waiting == '0)
+  else $error("ingress port %0d: beat accepted over a waiting word", CHANNEL);
 
   a_region_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_now) <= SEGBUF_REGION_WORDS);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_now) <= SEGBUF_REGION_WORDS)
+  else $error("ingress port %0d: region overfilled", CHANNEL);
 
   a_desc_room :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) desc_push_r |-> i_desc_free != 2'd0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) push |-> room)
+  else $error("ingress port %0d: push into a full descriptor queue", CHANNEL);
 
-  a_inflight :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(inflight_r) <= SEGBUF_DESC_DEPTH);
+  a_close_taken :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && close_valid |-> close_take)
+  else $error("ingress port %0d: a beat's close found no room", CHANNEL);
+
+  a_rest_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) close_rest |-> close_push)
+  else $error("ingress port %0d: second close without room", CHANNEL);
+
+  a_segment_aligned :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_len_r[BYTE_WIDTH-1:0] == tail_byte)
+  else $error("ingress port %0d: segment length and fill disagree", CHANNEL);
+
+  a_segment_length :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(seg_len_r) < SEG_MAX_BYTES)
+  else $error("ingress port %0d: open segment of %0d bytes", CHANNEL, seg_len_r);
+
+  a_one_done :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(written_end && push_done))
+  else $error("ingress port %0d: two segments done in one cycle", CHANNEL);
 
   a_desc_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    desc_push_r |-> (32'(desc_r.length) <= SEG_MAX_BYTES && (desc_r.length != '0 || desc_r.eop)));
-
-  a_segment_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    (seg_len_r == '0) |-> (tail_r[2:0] == 3'd0));
-
-  a_segment_bytes :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !eop_pending_r |-> (seg_len_r[2:0] == tail_r[2:0]));
-
-  a_eop_pending_alone :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    eop_pending_r |-> (plan_r.close_only && !plan_r.req));
+    push |-> (32'(push_desc.length) <= SEG_MAX_BYTES && (push_desc.length != '0 || push_desc.eop)))
+  else $error("ingress port %0d: descriptor of %0d bytes", CHANNEL, push_desc.length);
 `endif
 
 endmodule

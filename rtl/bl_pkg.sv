@@ -51,7 +51,7 @@ package bl_pkg;
   localparam int unsigned SEGBUF_REGION_WORDS = 32;
   localparam int unsigned SEGBUF_DESC_DEPTH = 2;
   localparam int unsigned SEGBUF_WINDOW = 4;
-  localparam int unsigned INGRESS_LANES = 4;
+  localparam int unsigned INGRESS_SLOTS = 2;
   localparam int unsigned RD_TAG_WIDTH = 8;
 
   // rx buffer

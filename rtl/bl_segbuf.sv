@@ -4,20 +4,19 @@ module bl_segbuf #(
   input  logic                                                        i_clk,
   input  logic                                                        i_rst_n,
 
-  input  logic [NUM_CHANNELS-1:0]                                     i_wr_req,
-  input  logic [NUM_CHANNELS-1:0][bl_pkg::SEGBUF_BANKS-1:0]           i_wr_banks,
-  output logic [NUM_CHANNELS-1:0]                                     o_wr_grant,
-  output logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::INGRESS_LANES)-1:0]  o_wr_lane,
+  input  logic [NUM_CHANNELS-1:0]                                          i_wr_req,
+  input  logic [NUM_CHANNELS-1:0][                bl_pkg::SEGBUF_BANKS-1:0] i_wr_bank,
+  input  logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_wr_word,
+  output logic [NUM_CHANNELS-1:0]                                          o_wr_grant,
 
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0]                             i_bank_wr_en,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0][$clog2(bl_pkg::SEGBUF_BANK_DEPTH)-1:0] i_bank_wr_addr,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0][63:0]                       i_bank_wr_data,
-  input  logic [bl_pkg::SEGBUF_BANKS-1:0][7:0]                        i_bank_wr_mask,
+  input  logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] i_slot_data,
+  input  logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][                        2:0] i_slot_end,
 
-  input  logic [NUM_CHANNELS-1:0]                                     i_desc_push,
-  input  bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                        i_desc,
-  output logic [NUM_CHANNELS-1:0][1:0]                                o_desc_free,
-  output logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS):0] o_region_head,
+  input  logic              [NUM_CHANNELS-1:0]                                        i_desc_push,
+  input  bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                                        i_desc,
+  input  logic              [NUM_CHANNELS-1:0]                                        i_desc_done,
+  output logic              [NUM_CHANNELS-1:0][                                  1:0] o_desc_free,
+  output logic              [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS):0] o_region_head,
 
   output logic [NUM_CHANNELS-1:0]                                     o_desc_valid,
   output bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                        o_desc_head,
@@ -45,27 +44,103 @@ module bl_segbuf #(
   localparam int unsigned HEAD_WIDTH = WORD_WIDTH + 1;
   localparam int unsigned ROW_WIDTH = $clog2(SEGBUF_BANK_DEPTH);
   localparam int unsigned BANK_WIDTH = $clog2(SEGBUF_BANKS);
+  localparam int unsigned CHANNEL_WIDTH = ROW_WIDTH - (WORD_WIDTH - BANK_WIDTH);
   localparam int unsigned WORD_BITS = 64;
   localparam int unsigned WORD_BYTES = WORD_BITS / 8;
+  localparam int unsigned BYTE_WIDTH = $clog2(WORD_BYTES);
 
   logic [NUM_CHANNELS-1:0][HEAD_WIDTH-1:0] desc_tail;
+  logic [NUM_CHANNELS-1:0]                 queue_valid;
   logic [SEGBUF_BANKS-1:0]                 bank_rd_en;
   logic [SEGBUF_BANKS-1:0][ ROW_WIDTH-1:0] bank_rd_addr;
+  logic [SEGBUF_BANKS-1:0]                 bank_wr_en;
+  logic [SEGBUF_BANKS-1:0][ ROW_WIDTH-1:0] bank_wr_addr;
+  logic [SEGBUF_BANKS-1:0][ WORD_BITS-1:0] bank_wr_data;
   logic [SEGBUF_BANKS-1:0][ WORD_BITS-1:0] bank_wr_bits;
 
-  // write allocator
-  bl_segbuf_wr_alloc #(
-    .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_wr_alloc (
-    .i_clk  (i_clk),
-    .i_rst_n(i_rst_n),
-    .i_req  (i_wr_req),
-    .i_banks(i_wr_banks),
-    .o_grant(o_wr_grant),
-    .o_lane (o_wr_lane)
-  );
+  // write arbiters, one per bank
+  logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_req;
+  logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_grant;
+  logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] select_r;
+  logic [SEGBUF_BANKS-1:0][ ROW_WIDTH-1:0]   addr_nxt;
 
-  // descriptor queues
+  always_comb begin
+    for (int b = 0; b < SEGBUF_BANKS; b++) begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        bank_req[b][c] = i_wr_req[c] && i_wr_bank[c][b];
+      end
+    end
+  end
+
+  for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_arb
+    bl_segbuf_wr_arb #(
+      .PORTS(NUM_CHANNELS)
+    ) u_arb (
+      .i_clk  (i_clk),
+      .i_rst_n(i_rst_n),
+      .i_req  (bank_req[b]),
+      .o_grant(bank_grant[b])
+    );
+  end
+
+  always_comb begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      o_wr_grant[c] = 1'b0;
+      for (int b = 0; b < SEGBUF_BANKS; b++) begin
+        o_wr_grant[c] = o_wr_grant[c] | bank_grant[b][c];
+      end
+    end
+  end
+
+  // row of the granted word; the channel field comes from the grant
+  always_comb begin
+    for (int b = 0; b < SEGBUF_BANKS; b++) begin
+      addr_nxt[b] = '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (bank_grant[b][c]) begin
+          addr_nxt[b] = addr_nxt[b]
+              | {CHANNEL_WIDTH'(c), i_wr_word[c][WORD_WIDTH-1:BANK_WIDTH]};
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      select_r <= '0;
+    end else begin
+      select_r <= bank_grant;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bank_wr_addr <= addr_nxt;
+  end
+
+  // one-hot select of the granted word. Bank b only ever holds slot
+  // (b - c) mod 2 of port c, so each port has one source per bank.
+  always_comb begin
+    for (int b = 0; b < SEGBUF_BANKS; b++) begin
+      logic [BYTE_WIDTH-1:0] last;
+
+      bank_wr_en[b]   = |select_r[b];
+      bank_wr_data[b] = '0;
+      last            = '0;
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (select_r[b][c]) begin
+          bank_wr_data[b] = bank_wr_data[b] | i_slot_data[c][(b+SEGBUF_BANKS-c%SEGBUF_BANKS)%2];
+          last            = last | i_slot_end[c][(b+SEGBUF_BANKS-c%SEGBUF_BANKS)%2];
+        end
+      end
+      for (int i = 0; i < WORD_BYTES; i++) begin
+        bank_wr_bits[b][i*8+:8] = {8{BYTE_WIDTH'(i) <= last}};
+      end
+    end
+  end
+
+  // descriptor queues; an entry is shown once its last word is written
+  logic [NUM_CHANNELS-1:0][1:0] ready_r;
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_desc
     bl_segbuf_desc_queue u_queue (
       .i_clk  (i_clk),
@@ -73,12 +148,22 @@ module bl_segbuf #(
       .i_push (i_desc_push[c]),
       .i_desc (i_desc[c]),
       .i_pop  (i_desc_pop[c]),
-      .o_valid(o_desc_valid[c]),
+      .o_valid(queue_valid[c]),
       .o_head (o_desc_head[c]),
       .o_word (o_desc_word[c]),
       .o_free (o_desc_free[c]),
       .o_tail (desc_tail[c])
     );
+
+    always_ff @(posedge i_clk) begin
+      if (!i_rst_n) begin
+        ready_r[c] <= '0;
+      end else begin
+        ready_r[c] <= ready_r[c] + 2'(i_desc_done[c]) - 2'(i_desc_pop[c]);
+      end
+    end
+
+    assign o_desc_valid[c] = ready_r[c] != '0;
   end
 
   // read window and allocator
@@ -106,10 +191,6 @@ module bl_segbuf #(
 
   // banks
   for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_bank
-    for (genvar i = 0; i < WORD_BYTES; i++) begin : g_mask
-      assign bank_wr_bits[b][i*8+:8] = {8{i_bank_wr_mask[b][i]}};
-    end
-
     bl_ram_1r1w #(
       .DEPTH(SEGBUF_BANK_DEPTH),
       .WIDTH(WORD_BITS)
@@ -118,17 +199,37 @@ module bl_segbuf #(
       .i_rd_en  (bank_rd_en[b]),
       .i_rd_addr(bank_rd_addr[b]),
       .o_rd_data(o_rd_data[b]),
-      .i_wr_en  (i_bank_wr_en[b]),
-      .i_wr_addr(i_bank_wr_addr[b]),
-      .i_wr_data(i_bank_wr_data[b]),
+      .i_wr_en  (bank_wr_en[b]),
+      .i_wr_addr(bank_wr_addr[b]),
+      .i_wr_data(bank_wr_data[b]),
       .i_wr_mask(bank_wr_bits[b])
     );
   end
 
 `ifndef SYNTHESIS
-  // a word is in use from region_head up to the tail of the closed segments.
-  // reads stay inside that range and writes outside it, which keeps a read
-  // and a write off one row in every cycle
+  // words of the segments shown to the scheduler, per channel
+  logic [NUM_CHANNELS-1:0][HEAD_WIDTH-1:0] ready_tail_r;
+  int unsigned pushed_words[NUM_CHANNELS][$];
+
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      if (!i_rst_n) begin
+        ready_tail_r[c] <= '0;
+        pushed_words[c].delete();
+      end else begin
+        if (i_desc_push[c]) begin
+          pushed_words[c].push_back((32'(i_desc[c].length) + WORD_BYTES - 1) / WORD_BYTES);
+        end
+        if (i_desc_done[c] && pushed_words[c].size() != 0) begin
+          ready_tail_r[c] <= ready_tail_r[c] + HEAD_WIDTH'(pushed_words[c].pop_front());
+        end
+      end
+    end
+  end
+
+  // a word is in use from region_head up to the end of the segments shown to
+  // the scheduler. Reads stay inside that range and writes outside it, which
+  // keeps a read and a write off one row in every cycle.
   function automatic logic word_in_use(input int unsigned bank_index,
                                        input logic [ROW_WIDTH-1:0] row);
     int unsigned                  channel;
@@ -141,7 +242,7 @@ module bl_segbuf #(
     if (channel >= NUM_CHANNELS) begin
       return 1'b0;
     end
-    used   = desc_tail[channel] - o_region_head[channel];
+    used   = ready_tail_r[channel] - o_region_head[channel];
     offset = word - o_region_head[channel][WORD_WIDTH-1:0];
     return used[WORD_WIDTH] || HEAD_WIDTH'(offset) < used;
   endfunction
@@ -151,9 +252,27 @@ module bl_segbuf #(
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
       HEAD_WIDTH'(desc_tail[c] - o_region_head[c]) <= HEAD_WIDTH'(SEGBUF_REGION_WORDS))
     else $error("segbuf: channel %0d region overfilled", c);
+
+    a_ready_count :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      ready_r[c] <= 2'(SEGBUF_DESC_DEPTH) && (ready_r[c] == '0 || queue_valid[c]))
+    else $error("segbuf: channel %0d shows %0d descriptors", c, ready_r[c]);
+
+    a_pop_ready :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop[c] |-> o_desc_valid[c])
+    else $error("segbuf: channel %0d pops a descriptor that is not shown", c);
   end
 
   for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_bank_checks
+    a_one_writer :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select_r[b]))
+    else $error("segbuf: bank %0d selects %b", b, select_r[b]);
+
+    a_write_bank :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (bank_grant[b] & ~bank_req[b]) == '0)
+    else $error("segbuf: bank %0d granted without a request", b);
+
     a_read_in_use :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_rd_en[b] |-> word_in_use(
       b, bank_rd_addr[b]
@@ -161,14 +280,14 @@ module bl_segbuf #(
     else $error("segbuf: bank %0d reads row %0d outside a closed segment", b, bank_rd_addr[b]);
 
     a_write_free :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) i_bank_wr_en[b] |-> !word_in_use(
-      b, i_bank_wr_addr[b]
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_wr_en[b] |-> !word_in_use(
+      b, bank_wr_addr[b]
     ))
-    else $error("segbuf: bank %0d writes row %0d of a closed segment", b, i_bank_wr_addr[b]);
+    else $error("segbuf: bank %0d writes row %0d of a closed segment", b, bank_wr_addr[b]);
 
     a_no_collision :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(bank_rd_en[b] && i_bank_wr_en[b] && bank_rd_addr[b] == i_bank_wr_addr[b]))
+      !(bank_rd_en[b] && bank_wr_en[b] && bank_rd_addr[b] == bank_wr_addr[b]))
     else $error("segbuf: bank %0d read and write of row %0d", b, bank_rd_addr[b]);
   end
 

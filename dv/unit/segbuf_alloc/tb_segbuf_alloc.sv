@@ -5,7 +5,7 @@ module tb_segbuf_alloc;
   localparam int CHANNELS = 16;
   localparam int BANKS = 4;
   localparam int REGION_WORDS = 32;
-  localparam int WR_BOUND = CHANNELS;
+  localparam int WR_BOUND = CHANNELS - 1;
   localparam int RD_BOUND = 4;
   localparam int RD_LATENCY = 1;
   localparam int SYNC_ROUNDS = 40;
@@ -18,16 +18,15 @@ module tb_segbuf_alloc;
   logic                                clk = 1'b0;
   logic                                rst_n;
 
-  logic      [CHANNELS-1:0]            wr_req;
-  logic      [CHANNELS-1:0][BANKS-1:0] wr_banks;
-  logic      [CHANNELS-1:0]            wr_grant;
-  logic      [CHANNELS-1:0][      1:0] wr_lane;
-  logic      [   BANKS-1:0]            bank_wr_en;
-  logic      [   BANKS-1:0][      6:0] bank_wr_addr;
-  logic      [   BANKS-1:0][     63:0] bank_wr_data;
-  logic      [   BANKS-1:0][      7:0] bank_wr_mask;
-  logic      [CHANNELS-1:0]            desc_push;
-  seg_desc_t [CHANNELS-1:0]            desc_in;
+  logic      [CHANNELS-1:0]                 wr_req;
+  logic      [CHANNELS-1:0][ BANKS-1:0]      wr_bank;
+  logic      [CHANNELS-1:0][       4:0]      wr_word;
+  logic      [CHANNELS-1:0]                 wr_grant;
+  logic      [CHANNELS-1:0][       1:0][63:0] slot_data;
+  logic      [CHANNELS-1:0][       1:0][ 2:0] slot_end;
+  logic      [CHANNELS-1:0]                 desc_push;
+  seg_desc_t [CHANNELS-1:0]                 desc_in;
+  logic      [CHANNELS-1:0]                 desc_done;
   logic      [CHANNELS-1:0][      1:0] desc_free;
   logic      [CHANNELS-1:0][      5:0] region_head;
   logic      [CHANNELS-1:0]            desc_valid;
@@ -54,15 +53,14 @@ module tb_segbuf_alloc;
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_wr_req         (wr_req),
-    .i_wr_banks       (wr_banks),
+    .i_wr_bank        (wr_bank),
+    .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),
-    .o_wr_lane        (wr_lane),
-    .i_bank_wr_en     (bank_wr_en),
-    .i_bank_wr_addr   (bank_wr_addr),
-    .i_bank_wr_data   (bank_wr_data),
-    .i_bank_wr_mask   (bank_wr_mask),
+    .i_slot_data      (slot_data),
+    .i_slot_end       (slot_end),
     .i_desc_push      (desc_push),
     .i_desc           (desc_in),
+    .i_desc_done      (desc_done),
     .o_desc_free      (desc_free),
     .o_region_head    (region_head),
     .o_desc_valid     (desc_valid),
@@ -104,22 +102,39 @@ module tb_segbuf_alloc;
     logic [7:0] data[7][8];
   } exp_read_t;
 
-  // ingress model
-  logic      [      7:0] mem               [CHANNELS] [REGION_WORDS] [8];
-  int                    seg_start         [CHANNELS];
-  int                    seg_len           [CHANNELS];
-  int                    seg_bytes         [CHANNELS];
-  bit                    seg_open          [CHANNELS];
-  bit                    seg_closed        [CHANNELS];
-  bit                    seg_sop_next      [CHANNELS];
-  seg_desc_t             seg_desc          [CHANNELS];
-  int                    tail_word         [CHANNELS];
-  bit                    op_valid          [CHANNELS];
-  int                    op_byte           [CHANNELS];
-  int                    op_len            [CHANNELS];
-  logic      [BANKS-1:0] op_banks          [CHANNELS];
-  int                    op_wait           [CHANNELS];
-  bit                    op_granted        [CHANNELS];
+  // word of a segment on its way through an ingress slot
+  typedef struct {
+    int word;
+    int last;
+    logic [7:0] data[8];
+  } exp_word_t;
+
+  // pushed segment whose last word may still be unwritten
+  typedef struct {
+    int end_word;
+    int words;
+  } exp_open_t;
+
+  // ingress model; word indices count up without wrapping
+  logic      [7:0] mem            [CHANNELS] [REGION_WORDS] [8];
+  int              seg_start      [CHANNELS];
+  int              seg_len        [CHANNELS];
+  bit              seg_closed     [CHANNELS];
+  bit              seg_sop_next   [CHANNELS];
+  seg_desc_t       seg_desc       [CHANNELS];
+  int              tail_word      [CHANNELS];
+  exp_word_t       word_queue     [CHANNELS] [$];
+  exp_word_t       slot_item      [CHANNELS] [2];
+  bit              slot_loaded    [CHANNELS] [2];
+  int              slot_free_at   [CHANNELS] [2];
+  int              next_request   [CHANNELS];
+  int              written_end    [CHANNELS];
+  int              granted_word   [CHANNELS];
+  bit              granted        [CHANNELS];
+  int              request_wait   [CHANNELS];
+  exp_open_t       undone         [CHANNELS] [$];
+  int              ready_model    [CHANNELS];
+  int              arb_last       [BANKS];
 
   // scheduler and transmitter models
   exp_desc_t             desc_exp          [CHANNELS] [           $];
@@ -151,6 +166,8 @@ module tb_segbuf_alloc;
   int                    busy_cycles;
   int                    busy_grants;
   int                    wr_wait_max;
+  int                    words_written;
+  int                    done_late;
   bit                    sat_phase;
   bit                    sat_hold;
   bit                    sat_measure;
@@ -174,13 +191,13 @@ module tb_segbuf_alloc;
 
   task automatic clear_inputs();
     wr_req          = '0;
-    wr_banks        = '0;
-    bank_wr_en      = '0;
-    bank_wr_addr    = '0;
-    bank_wr_data    = '0;
-    bank_wr_mask    = '0;
+    wr_bank         = '0;
+    wr_word         = '0;
+    slot_data       = '0;
+    slot_end        = '0;
     desc_push       = '0;
     desc_in         = '0;
+    desc_done       = '0;
     desc_pop        = '0;
     rd_push         = 1'b0;
     rd_push_channel = '0;
@@ -194,19 +211,28 @@ module tb_segbuf_alloc;
     for (int c = 0; c < CHANNELS; c++) begin
       seg_start[c]     = 0;
       seg_len[c]       = 0;
-      seg_bytes[c]     = 0;
-      seg_open[c]      = 1'b0;
       seg_closed[c]    = 1'b0;
       seg_sop_next[c]  = 1'b1;
       tail_word[c]     = 0;
-      op_valid[c]      = 1'b0;
-      op_wait[c]       = 0;
-      op_granted[c]    = 1'b0;
+      next_request[c]  = 0;
+      written_end[c]   = 0;
+      granted[c]       = 1'b0;
+      request_wait[c]  = 0;
+      ready_model[c]   = 0;
       read_index[c]    = 0;
       channel_event[c] = 0;
       head_seen[c]     = 0;
+      for (int i = 0; i < 2; i++) begin
+        slot_loaded[c][i]  = 1'b0;
+        slot_free_at[c][i] = 0;
+      end
+      word_queue[c].delete();
+      undone[c].delete();
       desc_exp[c].delete();
       read_exp[c].delete();
+    end
+    for (int b = 0; b < BANKS; b++) begin
+      arb_last[b] = BANKS * CHANNELS - 1;
     end
     tx_queue.delete();
     sync_phase = 1'b1;
@@ -350,63 +376,63 @@ module tb_segbuf_alloc;
     end
   endtask
 
-  // lane operations granted last cycle write their banks now
+  // a word granted in the last cycle is written from its slot in this one
   task automatic drive_writes();
-    bank_wr_en   = '0;
-    bank_wr_mask = '0;
     for (int c = 0; c < CHANNELS; c++) begin
-      if (op_granted[c]) begin
-        for (int i = 0; i < op_len[c]; i++) begin
-          int         pos;
-          int         word;
-          int         bank;
-          logic [7:0] value;
+      if (granted[c]) begin
+        exp_word_t item;
+        int        slot;
 
-          pos   = op_byte[c] + i;
-          word  = (pos / 8) & 31;
-          bank  = (word + c) & 3;
-          value = 8'($urandom);
-          if (bank_wr_en[bank] && bank_wr_addr[bank] != 7'(c * 8 + word / 4)) begin
-            fail($sformatf("bank %0d written twice in one cycle", bank));
-          end
-          bank_wr_en[bank]                 = 1'b1;
-          bank_wr_addr[bank]               = 7'(c * 8 + word / 4);
-          bank_wr_data[bank][8*(pos%8)+:8] = value;
-          bank_wr_mask[bank][pos%8]        = 1'b1;
-          mem[c][word][pos%8]              = value;
+        slot = granted_word[c] % 2;
+        item = slot_item[c][slot];
+        if (!slot_loaded[c][slot] || item.word != granted_word[c]) begin
+          fail($sformatf("channel %0d: granted word %0d is not in its slot", c, granted_word[c]));
         end
-        op_granted[c] = 1'b0;
-        seg_bytes[c] += op_len[c];
-        if (seg_bytes[c] == seg_len[c]) begin
-          seg_open[c]   = 1'b0;
-          seg_closed[c] = 1'b1;
+        for (int i = 0; i <= item.last; i++) begin
+          mem[c][item.word%REGION_WORDS][i] = item.data[i];
         end
+        slot_loaded[c][slot]  = 1'b0;
+        slot_free_at[c][slot] = cycle + 1;
+        written_end[c]        = item.word + 1;
+        granted[c]            = 1'b0;
+        words_written++;
       end
     end
-    // unmasked bytes carry garbage
-    for (int b = 0; b < BANKS; b++) begin
-      for (int i = 0; i < 8; i++) begin
-        if (!bank_wr_mask[b][i]) begin
-          bank_wr_data[b][8*i+:8] = 8'($urandom);
+  endtask
+
+  // a pushed segment is reported done once its last word is written, in
+  // order, at most one per channel and cycle
+  task automatic drive_done();
+    for (int c = 0; c < CHANNELS; c++) begin
+      desc_done[c] = 1'b0;
+      if (desc_push[c]) begin
+        undone[c].push_back('{end_word: seg_start[c] + words_of(int'(desc_in[c].length)),
+                              words: words_of(int'(desc_in[c].length))});
+      end
+      if (undone[c].size() != 0 && written_end[c] >= undone[c][0].end_word) begin
+        if (sat_phase || $urandom_range(0, 3) != 0) begin
+          desc_done[c] = 1'b1;
+          void'(undone[c].pop_front());
+        end else begin
+          done_late++;
         end
       end
     end
   endtask
 
-  // closed segments become descriptors
+  // closed segments become descriptors, often before their words are written
   task automatic drive_desc_push();
     desc_push = '0;
     for (int c = 0; c < CHANNELS; c++) begin
-      if (seg_closed[c] && desc_free[c] != 2'd0) begin
+      if (seg_closed[c] && desc_free[c] != 2'd0 && (sat_phase || $urandom_range(0, 3) != 0)) begin
         exp_desc_t expected;
 
         desc_push[c]  = 1'b1;
         desc_in[c]    = seg_desc[c];
         expected.desc = seg_desc[c];
-        expected.word = seg_start[c] & 31;
+        expected.word = seg_start[c] % REGION_WORDS;
         desc_exp[c].push_back(expected);
         seg_closed[c]   = 1'b0;
-        tail_word[c]    = (seg_start[c] + words_of(seg_len[c])) & 63;
         seg_sop_next[c] = seg_desc[c].eop;
         segments_closed++;
       end else begin
@@ -415,169 +441,208 @@ module tb_segbuf_alloc;
     end
   endtask
 
+  // a segment is closed at once, and its words are queued for the slots
   task automatic open_segment(int c, int len);
     seg_start[c]       = tail_word[c];
     seg_len[c]         = len;
-    seg_bytes[c]       = 0;
     seg_desc[c].length = 6'(len);
     seg_desc[c].sop    = seg_sop_next[c];
     seg_desc[c].eop    = ($urandom_range(0, 2) == 0);
     seg_desc[c].tuser  = 4'($urandom);
-    if (len == 0) begin
-      seg_closed[c] = 1'b1;
-    end else begin
-      seg_open[c] = 1'b1;
+    for (int w = 0; w < words_of(len); w++) begin
+      exp_word_t item;
+
+      item.word = seg_start[c] + w;
+      item.last = (w == words_of(len) - 1) ? (len - 1) % 8 : 7;
+      for (int i = 0; i < 8; i++) begin
+        item.data[i] = 8'($urandom);
+      end
+      word_queue[c].push_back(item);
     end
+    tail_word[c]  = seg_start[c] + words_of(len);
+    seg_closed[c] = 1'b1;
   endtask
-
-  task automatic new_op(int c, int len);
-    int first;
-    int last;
-
-    op_valid[c] = 1'b1;
-    op_byte[c]  = seg_start[c] * 8 + seg_bytes[c];
-    op_len[c]   = len;
-    op_banks[c] = '0;
-    first       = op_byte[c] / 8;
-    last        = (op_byte[c] + len - 1) / 8;
-    for (int w = first; w <= last; w++) begin
-      op_banks[c][(w+c)&3] = 1'b1;
-    end
-  endtask
-
-  function automatic bit op_fits(int c, int len);
-    int word_end;
-
-    word_end = (seg_start[c] * 8 + seg_bytes[c] + len + 7) / 8;
-    return region_used(c, word_end & 63) <= REGION_WORDS && region_used(c, word_end & 63) != 0;
-  endfunction
 
   function automatic bit channel_idle(int c);
-    return !op_valid[c] && !op_granted[c] && !seg_closed[c];
+    return word_queue[c].size() == 0 && !slot_loaded[c][0] && !slot_loaded[c][1] && !granted[c]
+        && !seg_closed[c];
   endfunction
 
-  // ingress lane operations
+  function automatic bit region_room(int c, int word);
+    return ((word + 1 - int'(region_head[c])) & 63) <= REGION_WORDS;
+  endfunction
+
+  function automatic bit segment_fits(int c, int len);
+    return ((tail_word[c] + words_of(len) - int'(region_head[c])) & 63) <= REGION_WORDS;
+  endfunction
+
+  // load queued words into free slots and ask for the oldest loaded word
+  task automatic load_slots();
+    for (int c = 0; c < CHANNELS; c++) begin
+      for (int k = 0; k < 2 && word_queue[c].size() != 0; k++) begin
+        exp_word_t item;
+        int        slot;
+
+        item = word_queue[c][0];
+        slot = item.word % 2;
+        if (slot_loaded[c][slot] || cycle < slot_free_at[c][slot] || !region_room(c, item.word)
+            || !(sat_phase || sync_phase || $urandom_range(0, 3) != 0)) begin
+          break;
+        end
+        void'(word_queue[c].pop_front());
+        slot_item[c][slot]   = item;
+        slot_loaded[c][slot] = 1'b1;
+        for (int i = 0; i < 8; i++) begin
+          slot_data[c][slot][8*i+:8] = (i <= item.last) ? item.data[i] : 8'($urandom);
+        end
+        slot_end[c][slot] = 3'(item.last);
+      end
+      // free slots carry garbage, but a slot written in this cycle keeps its word
+      for (int slot = 0; slot < 2; slot++) begin
+        if (!slot_loaded[c][slot] && cycle >= slot_free_at[c][slot]) begin
+          slot_data[c][slot] = {$urandom, $urandom};
+          slot_end[c][slot]  = 3'($urandom);
+        end
+      end
+    end
+  endtask
+
+  // segments and word requests
   task automatic drive_requests();
     if (sync_phase) begin
       bit all_idle;
-      bit all_fit;
 
-      // every channel runs the same segment and operation sizes from equal tails
+      // every channel runs the same segment sizes from equal tails
       all_idle = 1'b1;
       for (int c = 0; c < CHANNELS; c++) begin
         all_idle &= channel_idle(c);
       end
       if (all_idle && traffic_on) begin
-        if (!seg_open[0]) begin
-          if (sync_round == SYNC_ROUNDS) begin
-            sync_phase = 1'b0;
-          end else begin
-            sync_len = $urandom_range(1, SEG_MAX_BYTES);
-            for (int c = 0; c < CHANNELS; c++) begin
-              if (tail_word[c] != tail_word[0]) begin
-                fail($sformatf(
-                     "channel %0d tail %0d differs from %0d", c, tail_word[c], tail_word[0]));
-              end
+        if (sync_round == SYNC_ROUNDS) begin
+          sync_phase = 1'b0;
+        end else begin
+          int base;
+
+          sync_len = $urandom_range(1, SEG_MAX_BYTES);
+          base     = tail_word[0];
+          for (int c = 0; c < CHANNELS; c++) begin
+            if (!segment_fits(c, sync_len)) begin
+              sync_len = 0;
+            end
+          end
+          for (int c = 0; c < CHANNELS; c++) begin
+            if (tail_word[c] != base) begin
+              fail($sformatf("channel %0d tail %0d differs from %0d", c, tail_word[c], base));
+            end
+            if (sync_len != 0) begin
               open_segment(c, sync_len);
             end
-            sync_round++;
           end
-        end
-        if (sync_phase) begin
-          sync_op = $urandom_range(1, 16);
-          if (sync_op > seg_len[0] - seg_bytes[0]) begin
-            sync_op = seg_len[0] - seg_bytes[0];
-          end
-          all_fit = 1'b1;
-          for (int c = 0; c < CHANNELS; c++) begin
-            all_fit &= op_fits(c, sync_op);
-          end
-          if (all_fit) begin
-            for (int c = 0; c < CHANNELS; c++) begin
-              new_op(c, sync_op);
-            end
-          end
+          sync_round += int'(sync_len != 0);
         end
       end
     end else begin
       for (int c = 0; c < CHANNELS; c++) begin
-        if (!op_valid[c] && !op_granted[c] && !seg_closed[c] && traffic_on) begin
-          if (sat_phase && !seg_open[c]) begin
-            open_segment(c, SEG_MAX_BYTES);
-          end else if (!seg_open[c] && $urandom_range(0, 3) != 0) begin
-            int len;
+        if (traffic_on && !seg_closed[c] && word_queue[c].size() < 4) begin
+          int len;
 
-            len = ($urandom_range(0, 15) == 0) ? 0 : $urandom_range(1, SEG_MAX_BYTES);
-            open_segment(c, len);
+          len = ($urandom_range(0, 15) == 0) ? 0 : $urandom_range(1, SEG_MAX_BYTES);
+          if (sat_phase) begin
+            len = SEG_MAX_BYTES;
           end
-          if (seg_open[c] && (sat_phase || $urandom_range(0, 4) != 0)) begin
-            int len;
-
-            len = sat_phase ? 16 : $urandom_range(1, 16);
-            if (len > seg_len[c] - seg_bytes[c]) begin
-              len = seg_len[c] - seg_bytes[c];
-            end
-            if (op_fits(c, len)) begin
-              new_op(c, len);
-            end
+          if (segment_fits(c, len) && (sat_phase || $urandom_range(0, 3) == 0)) begin
+            open_segment(c, len);
           end
         end
       end
     end
+
+    load_slots();
     for (int c = 0; c < CHANNELS; c++) begin
-      wr_req[c]   = op_valid[c];
-      wr_banks[c] = op_valid[c] ? op_banks[c] : 4'($urandom);
+      int slot;
+
+      // a request may start late, but once raised it stays until granted
+      slot = next_request[c] % 2;
+      wr_req[c] = slot_loaded[c][slot] && slot_item[c][slot].word == next_request[c] && !granted[c]
+          && (request_wait[c] != 0 || sat_phase || sync_phase || $urandom_range(0, 7) != 0);
+      wr_word[c] = wr_req[c] ? 5'(next_request[c]) : 5'($urandom);
+      wr_bank[c] = wr_req[c] ? 4'(1 << ((next_request[c] + c) % BANKS)) : 4'($urandom);
     end
   endtask
 
-  // independent check of the write grants
+  // grants checked against a round-robin model of each bank
   task automatic check_grants();
-    int granted;
+    int granted_count;
+    int expected[BANKS];
 
-    granted = 0;
-    for (int p = 0; p < CHANNELS; p++) begin
-      if (wr_grant[p] && !wr_req[p]) begin
-        fail($sformatf("port %0d granted without a request", p));
+    for (int b = 0; b < BANKS; b++) begin
+      expected[b] = -1;
+      for (int k = 1; k <= CHANNELS; k++) begin
+        int c;
+
+        c = (arb_last[b] + k) % CHANNELS;
+        if (wr_req[c] && wr_bank[c][b]) begin
+          expected[b] = c;
+          break;
+        end
       end
-      if (wr_grant[p]) begin
-        granted++;
-        for (int q = p + 1; q < CHANNELS; q++) begin
-          if (wr_grant[q] && (wr_banks[p] & wr_banks[q]) != '0) begin
-            fail($sformatf(
-                 "ports %0d and %0d granted bank set %b and %b", p, q, wr_banks[p], wr_banks[q]));
-          end
-          if (wr_grant[q] && wr_lane[p] == wr_lane[q]) begin
-            fail($sformatf("ports %0d and %0d granted lane %0d", p, q, wr_lane[p]));
-          end
+      if (expected[b] >= 0) begin
+        arb_last[b] = expected[b];
+      end
+    end
+
+    granted_count = 0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      bit want;
+
+      want = 1'b0;
+      for (int b = 0; b < BANKS; b++) begin
+        want |= expected[b] == c;
+      end
+      if (wr_grant[c] !== want) begin
+        fail($sformatf("channel %0d: grant %b, round-robin model expects %b", c, wr_grant[c], want));
+      end
+      if (wr_grant[c]) begin
+        granted_count++;
+        granted[c]      = 1'b1;
+        granted_word[c] = next_request[c];
+        next_request[c]++;
+        request_wait[c] = 0;
+      end else if (wr_req[c]) begin
+        request_wait[c]++;
+        if (request_wait[c] > wr_wait_max) begin
+          wr_wait_max = request_wait[c];
+        end
+        if (request_wait[c] > WR_BOUND) begin
+          fail($sformatf("channel %0d waited %0d cycles for bank %b", c, request_wait[c], wr_bank[c]));
         end
       end
     end
-    if (granted > INGRESS_LANES) begin
-      fail($sformatf("%0d ports granted", granted));
+    for (int p = 0; p < CHANNELS; p++) begin
+      for (int q = p + 1; q < CHANNELS; q++) begin
+        if (wr_grant[p] && wr_grant[q] && wr_bank[p] == wr_bank[q]) begin
+          fail($sformatf("channels %0d and %0d granted bank %b together", p, q, wr_bank[p]));
+        end
+      end
     end
-    grants_total += granted;
-    if ($countones(wr_req) >= INGRESS_LANES) begin
+
+    grants_total += granted_count;
+    if ($countones(wr_req) >= BANKS) begin
       busy_cycles++;
-      busy_grants += granted;
+      busy_grants += granted_count;
     end
     if (sync_phase && wr_req != '0) begin
       sync_grant_cycles++;
-      sync_grants += granted;
+      sync_grants += granted_count;
     end
+  endtask
 
+  // descriptors are shown exactly when the model has a done one
+  task automatic check_ready();
     for (int c = 0; c < CHANNELS; c++) begin
-      if (op_valid[c] && wr_grant[c]) begin
-        op_valid[c]   = 1'b0;
-        op_granted[c] = 1'b1;
-        op_wait[c]    = 0;
-      end else if (op_valid[c]) begin
-        op_wait[c]++;
-        if (op_wait[c] > wr_wait_max) begin
-          wr_wait_max = op_wait[c];
-        end
-        if (op_wait[c] >= WR_BOUND) begin
-          fail($sformatf("port %0d not granted for %0d cycles", c, op_wait[c]));
-        end
+      if (desc_valid[c] !== (ready_model[c] != 0)) begin
+        fail($sformatf("channel %0d: desc_valid %b with %0d segments done", c, desc_valid[c],
+                       ready_model[c]));
       end
     end
   endtask
@@ -666,9 +731,14 @@ module tb_segbuf_alloc;
     @(negedge clk);
     cycle++;
     observe();
+    check_ready();
     drive_writes();
     drive_desc_push();
+    drive_done();
     drive_pops();
+    for (int c = 0; c < CHANNELS; c++) begin
+      ready_model[c] += int'(desc_done[c]) - int'(desc_pop[c]);
+    end
     drive_read_push();
     drive_requests();
     #1;
@@ -680,9 +750,8 @@ module tb_segbuf_alloc;
       return 1'b0;
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      if (!channel_idle(
-          c
-        ) || seg_open[c] || desc_exp[c].size() != 0 || read_exp[c].size() != 0) begin
+      if (!channel_idle(c) || undone[c].size() != 0 || desc_exp[c].size() != 0
+          || read_exp[c].size() != 0) begin
         return 1'b0;
       end
     end
@@ -700,20 +769,6 @@ module tb_segbuf_alloc;
     traffic_on = 1'b0;
     count      = 0;
     while (!all_drained()) begin
-      // open segments still need their remaining bytes
-      for (int c = 0; c < CHANNELS; c++) begin
-        if (seg_open[c] && !op_valid[c] && !op_granted[c]) begin
-          int len;
-
-          len = seg_len[c] - seg_bytes[c];
-          if (len > 16) begin
-            len = 16;
-          end
-          if (op_fits(c, len)) begin
-            new_op(c, len);
-          end
-        end
-      end
       step();
       count++;
       if (count > DRAIN_CYCLES) begin
@@ -721,7 +776,7 @@ module tb_segbuf_alloc;
       end
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      if (int'(region_head[c]) != tail_word[c] || desc_valid[c] || desc_free[c] != 2'd2) begin
+      if (int'(region_head[c]) != tail_word[c] % 64 || desc_valid[c] || desc_free[c] != 2'd2) begin
         fail($sformatf("channel %0d head %0d tail %0d after drain", c, region_head[c], tail_word[c]
              ));
       end
@@ -781,6 +836,8 @@ module tb_segbuf_alloc;
     busy_grants       = 0;
     rd_wait_max       = 0;
     wr_wait_max       = 0;
+    words_written     = 0;
+    done_late         = 0;
     traffic_on        = 1'b0;
     sat_phase         = 1'b0;
     sat_hold          = 1'b0;
@@ -804,9 +861,13 @@ module tb_segbuf_alloc;
     drain();
     saturate();
 
-    $display("segments %0d, reads %0d, discards %0d, words %0d, write grants %0d", segments_closed,
-             reads_done, discards_done, words_read, grants_total);
+    $display("segments %0d, reads %0d, discards %0d, words read %0d, words written %0d",
+             segments_closed, reads_done, discards_done, words_read, words_written);
+    $display("write grants %0d, segments reported done late %0d", grants_total, done_late);
     $display("%0d grants in %0d cycles with four or more requests", busy_grants, busy_cycles);
+    if (busy_cycles == 0 || wr_wait_max < 3) begin
+      $fatal(1, "tb_segbuf_alloc: the write arbiters were never under contention");
+    end
     $display("longest write wait %0d cycles, longest read wait %0d cycles", wr_wait_max,
              rd_wait_max);
     $display("cycles with 1, 2, 3 and 4 words of one tag: %0d %0d %0d %0d", burst_count[1],

@@ -1,0 +1,62 @@
+module bl_segbuf_wr_arb #(
+  parameter int unsigned PORTS = bl_pkg::NUM_CHANNELS
+) (
+  input  logic             i_clk,
+  input  logic             i_rst_n,
+  input  logic [PORTS-1:0] i_req,
+  output logic [PORTS-1:0] o_grant
+);
+
+  // ports after the last grant come first
+  logic [PORTS-1:0] after_r;
+  logic [PORTS-1:0] upper;
+  logic [PORTS-1:0] upper_first;
+  logic [PORTS-1:0] lower_first;
+
+  assign upper       = i_req & after_r;
+  assign upper_first = upper & (~upper + 1'b1);
+  assign lower_first = i_req & (~i_req + 1'b1);
+  assign o_grant     = (upper != '0) ? upper_first : lower_first;
+
+  // ports strictly above the granted one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_r <= '0;
+    end else if (o_grant != '0) begin
+      after_r <= ~((o_grant << 1) - 1'b1) & ~o_grant;
+    end
+  end
+
+`ifndef SYNTHESIS
+  logic [PORTS-1:0][$clog2(PORTS+1)-1:0] wait_r;
+
+  always_ff @(posedge i_clk) begin
+    for (int p = 0; p < PORTS; p++) begin
+      if (!i_rst_n || !i_req[p] || o_grant[p]) begin
+        wait_r[p] <= '0;
+      end else begin
+        wait_r[p] <= wait_r[p] + 1'b1;
+      end
+    end
+  end
+
+  a_one_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
+  else $error("wr_arb: several grants %b", o_grant);
+
+  a_grant_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
+  else $error("wr_arb: grant without a request");
+
+  a_work_conserving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req != '0 |-> o_grant != '0)
+  else $error("wr_arb: requests left idle");
+
+  for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
+    a_grant_bound :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r[p]) < PORTS)
+    else $error("wr_arb: port %0d waited %0d cycles", p, wait_r[p]);
+  end
+`endif
+
+endmodule
