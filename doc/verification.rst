@@ -568,3 +568,149 @@ tests, the rate sets, sparse sources, efficiency, both one-sided resets, the
 first cycle after reset, the registers, bit errors, a CRC error in a burst of
 three-piece flits and a forced retrain. ``make test`` runs it after ``make
 top``.
+
+Unit testbenches
+----------------
+
+Ingress with segment buffer
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``tb_ingress`` drives ``bl_ingress`` and ``bl_segbuf`` together through the
+harness ``dv/unit/ingress/bl_ingress_pair.sv``. It plays the 16 stream
+sources on the AXI-Stream ports and the transmitter on the other side: it
+pops descriptors (at most one per cycle), queues a read for each segment that
+has data and pushes the reads into the read window, one per cycle while
+``o_rd_push_ready`` is high. Every returned word is checked. The checks come
+from a reference model of the pair written from the interface specification
+and the microarchitecture page, and the RTL is not consulted.
+
+The model keeps, per channel, every accepted byte with its acceptance cycle
+and the TUSER of its packet's first beat, and a packet-end marker for every
+TLAST beat, marked when the beat had no kept bytes. Each popped descriptor
+takes its bytes from the front of that stream and is checked against the
+rules below.
+
+* The bytes read back equal the accepted bytes with null bytes removed, in
+  order, each word from bank ``(k + c) mod 4`` with the right index and byte
+  count. Words of one channel return in push order and without gaps, and a
+  read waits at most 8 cycles for its next word.
+* sop is set exactly on the first segment of a packet, TUSER of a sop segment
+  is that of the packet's first beat (also when that beat is null), and eop is
+  set exactly on the segment that ends at TLAST. A segment never crosses
+  TLAST, and ``o_desc_word`` follows from the lengths before it (word 0 after
+  reset).
+* No segment is longer than 56 bytes. A segment shorter than 56 bytes without
+  eop is a hold-timer close. Its descriptor is not visible before its first
+  byte's acceptance cycle plus ``i_hold_cycles``, and a byte (or null TLAST
+  beat) accepted more than 2 cycles before that time must be in it.
+* No segment holds a byte accepted 2 or more cycles after its first byte's
+  hold time. While a channel's descriptor queue has been empty for 3 cycles,
+  its open segment must be visible by the earliest of: TLAST plus the close
+  latency, the 56th byte plus the close latency, or the first byte plus the
+  hold time plus the close latency. The close latency is 4 cycles (the plan's
+  budget from acceptance to a visible descriptor) in the scenarios with one
+  active port and 20 cycles otherwise, which allows a write to wait for its
+  bank behind every other port.
+* A zero-length segment has eop and answers a null TLAST beat that found no
+  open segment, either because nothing of the packet had been accepted or
+  because the previous segment had closed at 56 bytes or by the hold timer.
+* No beat is accepted in reset, and from the second cycle of a reset
+  ``o_desc_valid``, ``o_rd_valid`` and ``o_rd_push_ready`` are low. In the
+  first cycle after a reset no descriptor or read word is presented,
+  ``o_busy`` is low and every offered beat is accepted, because nothing is
+  full. The model restarts empty, and a word of a read pushed before the
+  reset is an error.
+* The unread words of a channel (popped segments not yet read, plus its
+  accepted bytes without a descriptor) never exceed the 32-word region by
+  more than 6 words, which covers the 16-byte port buffer and the reads
+  granted but not yet returned. TREADY must not stay low for more than 24
+  cycles while the channel's descriptor queue is empty and it holds at most
+  64 bytes without a descriptor and 8 unread words.
+* ``o_busy`` is high while a byte accepted 3 or more cycles ago has no
+  descriptor and the channel's queue has been empty for 3 cycles.
+  ``o_rd_idle`` is low while a read pushed 2 or more cycles ago has words
+  outstanding, and not low for 5 cycles with nothing outstanding.
+* Concurrent assertions: a beat is held stable while TVALID is high and
+  TREADY low, TREADY is low in reset, a descriptor is held until popped and
+  has a length of 56 or less (zero only with eop), at most one pop per cycle
+  and only of a valid descriptor, and a read is pushed only while the window
+  has room, with a length from 1 to 56.
+* A watchdog fails the run after 2,000 cycles without an accepted beat, a pop
+  or a read word, after 5,000 cycles of draining, or at 200,000 cycles
+  (``+max_cycles=``).
+
+Every run ends by stopping the sources and draining. It passes when every
+accepted byte has been read back, every expected segment has arrived, the
+read window is idle and ``o_busy`` is low.
+
+The scenario is picked by the seed modulo 10, or by name with ``+test=``.
+``+trace=`` followed by a channel number prints that channel's accepted beats
+and popped descriptors.
+
+.. list-table::
+   :header-rows: 1
+
+   * - seed mod 10
+     - name
+     - stimulus and scenario checks
+   * - 0
+     - ``random``
+     - all ports, random TKEEP (full, contiguous, scattered, single byte,
+       all null), packets of 1 to 20 beats, rates of 5 to 100%, gaps near
+       the hold time, hold time of 1, 2, 3, 8, 16, 32, 64 or 255 cycles,
+       random pop and push rates, one read in 16 discarded, and pauses of
+       pops and pushes. Every close rule and TKEEP kind must occur.
+   * - 1
+     - ``close_rules``
+     - one channel at a time, each rule as an exact list of segments: 56 and
+       57 bytes, 52 bytes and an 8-byte TLAST beat, a null TLAST beat after
+       an open segment and after a hold close, a packet of null beats, TUSER
+       on a null first beat, scattered TKEEP, hold closes inside a word
+       followed by more of the packet, 112 bytes, 56 bytes and a late null
+       TLAST, a single top byte, and bytes 5 cycles on either side of the
+       hold time
+   * - 2
+     - ``hold_in_word``
+     - beats of mostly one to three kept bytes with gaps near a hold time of
+       8 or 16 cycles on all ports, so most hold closes fall inside a word and the
+       packet continues. At least 100 such closes.
+   * - 3
+     - ``region_full``
+     - ports 0 to 3 at a full beat per cycle are not read for 500 cycles,
+       three times, while ports 4 to 15 carry light traffic. TREADY must stay
+       low for 50 cycles or more, and each port must take 40 beats in the
+       100 cycles after reading resumes.
+   * - 4
+     - ``desc_full``
+     - packets of one or two beats with pops held back on half or all of the
+       channels for 300 to 400 cycles. TREADY must stay low for 100 cycles
+       or more.
+   * - 5
+     - ``full_rate``
+     - full TKEEP, packets of 16 to 1,024 bytes, a reader that keeps up. Each
+       port alone for 140 cycles must see TREADY high in every cycle, three
+       ports together must each take 95% of the cycles, and all 16 together
+       are measured, with each port carrying at least a quarter of its fair
+       share.
+   * - 6
+     - ``sparse``
+     - 16 phase-aligned sources of one 4-byte sample every 3.255 cycles
+       (122.88 Msps at 400 MHz), packets of 16 to 256 samples. Over 10,000
+       cycles no port may have more than 2 samples due or TREADY low for more
+       than 8 cycles.
+   * - 7
+     - ``reset``
+     - random traffic with four resets of 1 to 5 cycles in mid-packet. Every
+       source offers a beat through the reset and in the first cycle after it.
+   * - 8
+     - ``two_closes``
+     - finding 16 of the design review: a channel with one descriptor
+       waiting and its pops held back, 52 open bytes and an 8-byte TLAST
+       beat, which must give 56 bytes and then 4 bytes with eop. Then with
+       the queue full, with 50 open bytes, on all 16 channels in the same
+       cycle, and with 49 to 55 open bytes and one or two waiting on every
+       channel. At least 18 beats must close two segments.
+   * - 9
+     - ``sparse_random``
+     - sparse sources at random periods of 3 to 4 cycles and phases, hold
+       time of 20, 24 or 32, reader at 90%

@@ -116,6 +116,7 @@ module tb_ingress;
     endfunction
 
     function void clear_stats();
+      stall_run = 0;
       beats = 0;
       bytes = 0;
       stall_cycles = 0;
@@ -219,6 +220,7 @@ module tb_ingress;
   int    last_progress;
   int    max_cycles;
   bit    directed;
+  int    plan_end;
   int    trace;
 
   // sources
@@ -925,7 +927,7 @@ module tb_ingress;
   endfunction
 
   // every close rule once per channel, far from the hold boundary
-  function automatic void plan_close_rules(int c, int due);
+  function automatic int plan_close_rules(int c, int due);
     int gap = hold + 12;
     logic [3:0] user;
 
@@ -1002,22 +1004,27 @@ module tb_ingress;
     expect_segment(c, 2, 1, 0);
     expect_segment(c, 1, 0, 0);
     expect_segment(c, 0, 0, 1);
+    return due + 1 + gap;
   endfunction
 
   // channel c holds waiting descriptors, then one beat closes two segments
   function automatic int plan_two_closes(int c, int due, int waiting, int open, int unblock);
+    // with two waiting the queue is full and TREADY may drop anywhere, so only the model checks
+    bit exact = (waiting == 1);
     for (int i = 0; i < waiting; i++) begin
       due = plan_bytes(c, 8, 1'b1, 4'($urandom), due);
-      expect_segment(c, 8, 1, 1);
+      if (exact) expect_segment(c, 8, 1, 1);
     end
     due += 8;
     due = plan_bytes(c, open, 1'b0, 4'($urandom), due);
     plan_beat(c, 8'hFF, 1'b1, 4'($urandom), due);
-    expect_segment(c, 56, 1, 0);
-    expect_segment(c, open + 8 - 56, 0, 1);
+    if (exact) begin
+      expect_segment(c, 56, 1, 0);
+      expect_segment(c, open + 8 - 56, 0, 1);
+    end
     due += 12;
     due = plan_bytes(c, 20, 1'b1, 4'($urandom), due);
-    expect_segment(c, 20, 1, 1);
+    if (exact) expect_segment(c, 20, 1, 1);
     pop_block_until[c] = unblock;
     return due;
   endfunction
@@ -1041,13 +1048,15 @@ module tb_ingress;
         end
       end
       T_CLOSE_RULES: begin
+        // one channel at a time, so the light-load close latency applies
+        int due = 20;
         directed = 1'b1;
         close_lat = CLOSE_LIGHT;
-        for (int c = 0; c < CHANNELS; c++) plan_close_rules(c, 20 + 3 * c);
+        for (int c = 0; c < CHANNELS; c++) due = plan_close_rules(c, due);
+        plan_end = due;
       end
       T_HOLD_IN_WORD: begin
         hold = ($urandom_range(1) == 0) ? 8 : 16;
-        close_lat = CLOSE_LIGHT;
         for (int c = 0; c < CHANNELS; c++) begin
           gen_on[c] = (c != 0);
           gen_mode[c] = MODE_TRICKLE;
@@ -1121,7 +1130,6 @@ module tb_ingress;
         end
       end
       T_TWO_CLOSES: begin
-        directed = 1'b1;
         close_lat = CLOSE_LIGHT;
       end
       default: ;
@@ -1130,7 +1138,7 @@ module tb_ingress;
 
   bit sparse_reported[CHANNELS];
 
-  localparam int FULL_SLOT = 200;
+  localparam int FULL_SLOT = 300;
   localparam int FULL_ON = 150;
   localparam int FULL_GROUP = 100 + CHANNELS * FULL_SLOT;
   localparam int FULL_ALL = FULL_GROUP + 400;
@@ -1178,7 +1186,7 @@ module tb_ingress;
       T_CLOSE_RULES, T_HOLD_IN_WORD: begin
         if (test == T_HOLD_IN_WORD && cycle == 40 + 3 * hold) gen_on[0] = 1'b1;
         if (test == T_HOLD_IN_WORD && cycle == 8000) start_draining();
-        if (test == T_CLOSE_RULES && cycle == 20) start_draining();
+        if (test == T_CLOSE_RULES && cycle == plan_end) start_draining();
       end
       T_REGION_FULL: begin
         // channels 0 to 3 stop being read three times
@@ -1352,6 +1360,10 @@ module tb_ingress;
     if (in_reset) begin
       in_reset = 1'b0;
       reset_cycle = 1;
+      // every region and queue is empty, so an offered beat must be taken
+      for (int c = 0; c < CHANNELS; c++) begin
+        if (source[c].presenting && !s_tready[c]) fail(c, "TREADY low in the first cycle after reset");
+      end
       if (desc_valid != '0 || rd_valid != '0) begin
         fail(-1, $sformatf("desc_valid %h rd_valid %h in the first cycle after reset", desc_valid,
                            rd_valid));
@@ -1503,7 +1515,7 @@ module tb_ingress;
       T_REGION_FULL: if (stall_region == 0) fail(-1, "no stall with a full region");
       T_DESC_FULL: if (stall_desc == 0) fail(-1, "no stall with a full descriptor queue");
       T_RESET: if (first_cycle_accepts == 0) fail(-1, "no beat accepted in the first cycle after a reset");
-      T_TWO_CLOSES: if (seg_two_closes < 3 + 2 * CHANNELS) fail(-1, "too few beats that closed two segments");
+      T_TWO_CLOSES: if (seg_two_closes < 2 + CHANNELS) fail(-1, "too few beats that closed two segments");
       default: ;
     endcase
 
