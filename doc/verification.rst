@@ -604,8 +604,9 @@ rules below.
   byte's acceptance cycle plus ``i_hold_cycles``, and a byte (or null TLAST
   beat) accepted more than 2 cycles before that time must be in it.
 * No segment holds a byte accepted 2 or more cycles after its first byte's
-  hold time. While a channel's descriptor queue has been empty for 3 cycles,
-  its open segment must be visible by the earliest of: TLAST plus the close
+  hold time. While a channel's descriptor queue has been empty for 3 cycles
+  and its region has had room for the open segment for the close latency,
+  the open segment must be visible by the earliest of: TLAST plus the close
   latency, the 56th byte plus the close latency, or the first byte plus the
   hold time plus the close latency. The close latency is 4 cycles (the plan's
   budget from acceptance to a visible descriptor) in the scenarios with one

@@ -263,6 +263,7 @@ module tb_ingress;
   bit        head_seen[CHANNELS];
   int        head_visible[CHANNELS];
   int        desc_low_run[CHANNELS];
+  int        room_run[CHANNELS];
   int        idle_low_run;
 
   // statistics and cover counts
@@ -419,6 +420,7 @@ module tb_ingress;
       prev_full[c] = 1'b0;
       head_seen[c] = 1'b0;
       desc_low_run[c] = 0;
+      room_run[c] = 0;
       foreach (channel_reads[c][i]) begin
         if (!channel_reads[c][i].discard) stale_tag[channel_reads[c][i].tag] = 1'b1;
       end
@@ -837,8 +839,12 @@ module tb_ingress;
     bit reads_old = 1'b0;
 
     for (int c = 0; c < CHANNELS; c++) begin
-      if (desc_low_run[c] >= EMPTY_RUN && expected[c].size() != 0 && !late_reported[c] &&
-          cycle > close_deadline(c)) begin
+      // a segment whose last word waits for region space may close late
+      if (unread_words(c) + words_of(open_bytes(c)) + 2 <= REGION_WORDS) room_run[c]++;
+      else room_run[c] = 0;
+
+      if (desc_low_run[c] >= EMPTY_RUN && room_run[c] >= close_lat && expected[c].size() != 0 &&
+          !late_reported[c] && cycle > close_deadline(c)) begin
         fail(c, $sformatf({"no descriptor by cycle %0d for the open segment whose oldest item ",
                            "was accepted at cycle %0d"}, close_deadline(c), expected[c][0].cycle));
         late_reported[c] = 1'b1;
