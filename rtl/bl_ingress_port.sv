@@ -15,6 +15,7 @@ module bl_ingress_port #(
   input logic       i_hold_one,
 
   output logic                                           o_wr_req,
+  output logic                                           o_wr_urgent,
   output logic [                 bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
   output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_wr_word,
   input  logic                                           i_wr_grant,
@@ -259,6 +260,11 @@ module bl_ingress_port #(
 
   assign waiting  = tail_word - next_r;
   assign o_wr_req = waiting != '0 || word_done;
+
+  // the waiting word keeps the buffer from taking a full beat, or it ends a
+  // closed segment
+  assign o_wr_urgent = waiting > PTR_WIDTH'(1) || (waiting != '0 && tail_byte != '0)
+      || end_flag_r[next_r[0]];
   assign bank     = next_r[BANK_WIDTH-1:0] + BANK_BASE;
   assign next_nxt = next_r + PTR_WIDTH'(i_wr_grant);
 

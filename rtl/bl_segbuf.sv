@@ -5,6 +5,7 @@ module bl_segbuf #(
   input  logic                                                        i_rst_n,
 
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_req,
+  input  logic [NUM_CHANNELS-1:0]                                          i_wr_urgent,
   input  logic [NUM_CHANNELS-1:0][                bl_pkg::SEGBUF_BANKS-1:0] i_wr_bank,
   input  logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_wr_word,
   output logic [NUM_CHANNELS-1:0]                                          o_wr_grant,
@@ -78,8 +79,9 @@ module bl_segbuf #(
     ) u_arb (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
-      .i_req  (bank_req[b]),
-      .o_grant(bank_grant[b])
+      .i_req   (bank_req[b]),
+      .i_urgent(i_wr_urgent),
+      .o_grant (bank_grant[b])
     );
   end
 

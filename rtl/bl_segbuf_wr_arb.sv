@@ -4,18 +4,24 @@ module bl_segbuf_wr_arb #(
   input  logic             i_clk,
   input  logic             i_rst_n,
   input  logic [PORTS-1:0] i_req,
+  input  logic [PORTS-1:0] i_urgent,
   output logic [PORTS-1:0] o_grant
 );
 
-  // ports after the last grant come first
+  // urgent requests first, and within a class the ports after the last
+  // grant first
   logic [PORTS-1:0] after_r;
+  logic [PORTS-1:0] urgent;
+  logic [PORTS-1:0] candidates;
   logic [PORTS-1:0] upper;
   logic [PORTS-1:0] upper_first;
   logic [PORTS-1:0] lower_first;
 
-  assign upper       = i_req & after_r;
+  assign urgent      = i_req & i_urgent;
+  assign candidates  = (urgent != '0) ? urgent : i_req;
+  assign upper       = candidates & after_r;
   assign upper_first = upper & (~upper + 1'b1);
-  assign lower_first = i_req & (~i_req + 1'b1);
+  assign lower_first = candidates & (~candidates + 1'b1);
   assign o_grant     = (upper != '0) ? upper_first : lower_first;
 
   // ports strictly above the granted one
@@ -32,7 +38,7 @@ module bl_segbuf_wr_arb #(
 
   always_ff @(posedge i_clk) begin
     for (int p = 0; p < PORTS; p++) begin
-      if (!i_rst_n || !i_req[p] || o_grant[p]) begin
+      if (!i_rst_n || !urgent[p] || o_grant[p]) begin
         wait_r[p] <= '0;
       end else begin
         wait_r[p] <= wait_r[p] + 1'b1;
@@ -53,9 +59,14 @@ module bl_segbuf_wr_arb #(
   else $error("wr_arb: requests left idle");
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
+    // an urgent request stays urgent until it is granted
+    a_urgent_kept :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) urgent[p] && !o_grant[p] |=> urgent[p])
+    else $error("wr_arb: port %0d dropped an urgent request", p);
+
     a_grant_bound :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(wait_r[p]) < PORTS)
-    else $error("wr_arb: port %0d waited %0d cycles", p, wait_r[p]);
+    else $error("wr_arb: urgent port %0d waited %0d cycles", p, wait_r[p]);
   end
 `endif
 

@@ -36,6 +36,7 @@ module bl_ingress_pair #(
   import bl_pkg::*;
 
   logic [NUM_CHANNELS-1:0] wr_req;
+  logic [NUM_CHANNELS-1:0] wr_urgent;
   logic [NUM_CHANNELS-1:0][SEGBUF_BANKS-1:0] wr_bank;
   logic [NUM_CHANNELS-1:0][$clog2(SEGBUF_REGION_WORDS)-1:0] wr_word;
   logic [NUM_CHANNELS-1:0] wr_grant;
@@ -64,6 +65,7 @@ module bl_ingress_pair #(
     .i_s_axis_tuser (i_s_axis_tuser),
     .i_hold_cycles  (i_hold_cycles),
     .o_wr_req       (wr_req),
+    .o_wr_urgent    (wr_urgent),
     .o_wr_bank      (wr_bank),
     .o_wr_word      (wr_word),
     .i_wr_grant     (wr_grant),
@@ -83,6 +85,7 @@ module bl_ingress_pair #(
     .i_clk            (i_clk),
     .i_rst_n          (i_rst_n),
     .i_wr_req         (wr_req),
+    .i_wr_urgent      (wr_urgent),
     .i_wr_bank        (wr_bank),
     .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),

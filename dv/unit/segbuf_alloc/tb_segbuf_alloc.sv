@@ -19,6 +19,7 @@ module tb_segbuf_alloc;
   logic                                rst_n;
 
   logic      [CHANNELS-1:0]                 wr_req;
+  logic      [CHANNELS-1:0]                 wr_urgent;
   logic      [CHANNELS-1:0][ BANKS-1:0]      wr_bank;
   logic      [CHANNELS-1:0][       4:0]      wr_word;
   logic      [CHANNELS-1:0]                 wr_grant;
@@ -53,6 +54,7 @@ module tb_segbuf_alloc;
     .i_clk            (clk),
     .i_rst_n          (rst_n),
     .i_wr_req         (wr_req),
+    .i_wr_urgent      (wr_urgent),
     .i_wr_bank        (wr_bank),
     .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),
@@ -132,6 +134,7 @@ module tb_segbuf_alloc;
   int              granted_word   [CHANNELS];
   bit              granted        [CHANNELS];
   int              request_wait   [CHANNELS];
+  int              urgent_wait    [CHANNELS];
   exp_open_t       undone         [CHANNELS] [$];
   int              ready_model    [CHANNELS];
   int              arb_last       [BANKS];
@@ -191,6 +194,7 @@ module tb_segbuf_alloc;
 
   task automatic clear_inputs();
     wr_req          = '0;
+    wr_urgent       = '0;
     wr_bank         = '0;
     wr_word         = '0;
     slot_data       = '0;
@@ -218,6 +222,7 @@ module tb_segbuf_alloc;
       written_end[c]   = 0;
       granted[c]       = 1'b0;
       request_wait[c]  = 0;
+      urgent_wait[c]   = 0;
       ready_model[c]   = 0;
       read_index[c]    = 0;
       channel_event[c] = 0;
@@ -565,6 +570,15 @@ module tb_segbuf_alloc;
       slot = next_request[c] % 2;
       wr_req[c] = slot_loaded[c][slot] && slot_item[c][slot].word == next_request[c] && !granted[c]
           && (request_wait[c] != 0 || sat_phase || sync_phase || $urandom_range(0, 7) != 0);
+      // urgency is random but, like a port's, kept until the grant, and a
+      // request turns urgent after eight cycles as a hold-timer close would
+      // make it
+      if (!wr_req[c]) begin
+        wr_urgent[c] = 1'($urandom);
+      end else if (!wr_urgent[c] || request_wait[c] == 0) begin
+        wr_urgent[c] = (request_wait[c] >= 8) || ($urandom_range(0, 3) == 0)
+            || (request_wait[c] != 0 && wr_urgent[c]);
+      end
       wr_word[c] = wr_req[c] ? 5'(next_request[c]) : 5'($urandom);
       wr_bank[c] = wr_req[c] ? 4'(1 << ((next_request[c] + c) % BANKS)) : 4'($urandom);
     end
@@ -576,12 +590,18 @@ module tb_segbuf_alloc;
     int expected[BANKS];
 
     for (int b = 0; b < BANKS; b++) begin
+      bit any_urgent;
+
+      any_urgent = 1'b0;
+      for (int c = 0; c < CHANNELS; c++) begin
+        any_urgent |= wr_req[c] && wr_bank[c][b] && wr_urgent[c];
+      end
       expected[b] = -1;
       for (int k = 1; k <= CHANNELS; k++) begin
         int c;
 
         c = (arb_last[b] + k) % CHANNELS;
-        if (wr_req[c] && wr_bank[c][b]) begin
+        if (wr_req[c] && wr_bank[c][b] && (wr_urgent[c] || !any_urgent)) begin
           expected[b] = c;
           break;
         end
@@ -608,13 +628,16 @@ module tb_segbuf_alloc;
         granted_word[c] = next_request[c];
         next_request[c]++;
         request_wait[c] = 0;
+        urgent_wait[c]  = 0;
       end else if (wr_req[c]) begin
         request_wait[c]++;
+        urgent_wait[c] += int'(wr_urgent[c]);
         if (request_wait[c] > wr_wait_max) begin
           wr_wait_max = request_wait[c];
         end
-        if (request_wait[c] > WR_BOUND) begin
-          fail($sformatf("channel %0d waited %0d cycles for bank %b", c, request_wait[c], wr_bank[c]));
+        if (urgent_wait[c] > WR_BOUND) begin
+          fail($sformatf("channel %0d waited %0d cycles while urgent for bank %b", c,
+                         urgent_wait[c], wr_bank[c]));
         end
       end
     end
