@@ -1014,7 +1014,8 @@ module tb_ingress;
   endfunction
 
   // channel c holds waiting descriptors, then one beat closes two segments
-  function automatic int plan_two_closes(int c, int due, int waiting, int open, int unblock);
+  function automatic int plan_two_closes(int c, int due, int waiting, int open, int unblock,
+                                         logic [7:0] keep = 8'hFF);
     // with two waiting the queue is full and TREADY may drop anywhere, so only the model checks
     bit exact = (waiting == 1);
     for (int i = 0; i < waiting; i++) begin
@@ -1023,10 +1024,10 @@ module tb_ingress;
     end
     due += 8;
     due = plan_bytes(c, open, 1'b0, 4'($urandom), due);
-    plan_beat(c, 8'hFF, 1'b1, 4'($urandom), due);
+    plan_beat(c, keep, 1'b1, 4'($urandom), due);
     if (exact) begin
       expect_segment(c, 56, 1, 0);
-      expect_segment(c, open + 8 - 56, 0, 1);
+      expect_segment(c, open + popcount8(keep) - 56, 0, 1);
     end
     due += 12;
     due = plan_bytes(c, 20, 1'b1, 4'($urandom), due);
@@ -1304,6 +1305,11 @@ module tb_ingress;
         end
       end
       T_RESET: begin
+        // the first two resets meet full descriptor queues and full regions
+        if (cycle == 1800) pop_pct = 0;
+        if (cycle == 4700) push_pct = 0;
+        if (cycle == 2100) pop_pct = 80;
+        if (cycle == 5100) push_pct = 90;
         if (cycle == 2000 || cycle == 5000 || cycle == 8000 || cycle == 8050) begin
           reset_from = cycle + $urandom_range(40);
           reset_until = reset_from + $urandom_range(5, 1);
@@ -1321,8 +1327,12 @@ module tb_ingress;
         end
         if (cycle == 1100) begin
           for (int c = 0; c < CHANNELS; c++) begin
-            void'(plan_two_closes(c, 1110 + $urandom_range(6), $urandom_range(2, 1),
-                                  $urandom_range(55, 49), 1300 + $urandom_range(60)));
+            // a scattered TLAST beat that still carries the segment past 56 bytes
+            int open = $urandom_range(55, 49);
+            logic [7:0] keep = 8'($urandom);
+            while (open + popcount8(keep) <= SEG_MAX) keep = keep | 8'(1 << $urandom_range(7));
+            void'(plan_two_closes(c, 1110 + $urandom_range(6), $urandom_range(2, 1), open,
+                                  1300 + $urandom_range(60), keep));
           end
         end
         if (cycle == 1500) start_draining();
