@@ -610,8 +610,8 @@ rules below.
   latency, the 56th byte plus the close latency, or the first byte plus the
   hold time plus the close latency. The close latency is 4 cycles (the plan's
   budget from acceptance to a visible descriptor) in the scenarios with one
-  active port and 20 cycles otherwise, which allows a write to wait for its
-  bank behind every other port.
+  active port and 36 cycles otherwise, which lets each of the two words a
+  port can hold wait for its bank behind the 15 other ports.
 * A zero-length segment has eop and answers a null TLAST beat that found no
   open segment, either because nothing of the packet had been accepted or
   because the previous segment had closed at 56 bytes or by the hold timer.
@@ -715,3 +715,17 @@ and popped descriptors.
      - ``sparse_random``
      - sparse sources at random periods of 3 to 4 cycles and phases, hold
        time of 20, 24 or 32, reader at 90%
+
+The specification leaves a few points open, and the testbench reads them as
+follows.
+
+- While a channel's descriptor queue is full, TREADY may drop at any beat, so
+  the exact segments of the two-waiting cases are left to the model checks.
+- A segment that reached 56 bytes may take the eop of a null TLAST beat that
+  arrives before its hold time, or leave it to a zero-length segment.
+- Sixteen ports at a beat per cycle offer 128 bytes per cycle, four times
+  what the four banks can write and the read side can return, so TREADY
+  cannot stay high on all of them. The ``full_rate`` scenario requires it on
+  one port alone and measures the 16-port case.
+- No sustained backpressure means at most 2 samples due at a port and TREADY
+  low for at most 8 consecutive cycles, as in the top-level tests.

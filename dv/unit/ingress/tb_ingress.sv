@@ -13,7 +13,7 @@ module tb_ingress;
   localparam int HOLD_EARLY = 2;
   localparam int HOLD_LATE = 2;
   localparam int CLOSE_LIGHT = 4;
-  localparam int CLOSE_LOADED = 20;
+  localparam int CLOSE_LOADED = 36;
   localparam int EMPTY_RUN = 3;
   localparam int READ_WAIT = 8;
   localparam int STALL_LIMIT = 24;
