@@ -1548,9 +1548,10 @@ module tb_ingress;
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
+    end else begin
+      $display("TEST FAILED with %0d errors", errors);
+      $fatal(1, "test failed");
     end
-    $display("TEST FAILED with %0d errors", errors);
-    $fatal(1, "test failed");
   end
 
 endmodule
