@@ -659,8 +659,9 @@ and popped descriptors.
      - all ports, random TKEEP (full, contiguous, scattered, single byte,
        all null), packets of 1 to 20 beats, rates of 5 to 100%, gaps near
        the hold time, hold time of 1, 2, 3, 8, 16, 32, 64 or 255 cycles,
-       random pop and push rates, one read in 16 discarded, and pauses of
-       pops and pushes. Every close rule and TKEEP kind must occur.
+       pop and push rates of 40, 80 or 100%, one read in 16 discarded,
+       pauses of all pops and pushes, and single channels left unpopped or
+       unread for a while. Every close rule and TKEEP kind must occur.
    * - 1
      - ``close_rules``
      - one channel at a time, each rule as an exact list of segments: 56 and

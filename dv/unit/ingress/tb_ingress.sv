@@ -220,6 +220,8 @@ module tb_ingress;
   int    last_progress;
   int    max_cycles;
   bit    directed;
+  int    random_pop;
+  int    random_push;
   int    plan_end;
   int    trace;
 
@@ -1042,9 +1044,12 @@ module tb_ingress;
     case (test)
       T_RANDOM: begin
         int holds[8] = '{1, 2, 3, 8, 16, 32, 64, 255};
+        int reader[3] = '{40, 80, 100};
         hold = holds[$urandom_range(7)];
-        pop_pct = 70;
-        push_pct = 80;
+        pop_pct = reader[$urandom_range(2)];
+        push_pct = reader[$urandom_range(2)];
+        random_pop = pop_pct;
+        random_push = push_pct;
         discard_pct = 6;
         for (int c = 0; c < CHANNELS; c++) begin
           int rates[4] = '{5, 20, 50, 100};
@@ -1186,8 +1191,14 @@ module tb_ingress;
         // reader pauses fill regions and descriptor queues
         if (cycle == 3000 || cycle == 9000) pop_pct = 0;
         if (cycle == 6000) push_pct = 0;
-        if (cycle == 3400 || cycle == 9300) pop_pct = 70;
-        if (cycle == 6400) push_pct = 80;
+        if (cycle == 3400 || cycle == 9300) pop_pct = random_pop;
+        if (cycle == 6400) push_pct = random_push;
+        // single channels stop being popped or read for a while
+        if (cycle % 500 == 0 && cycle < 20000 && $urandom_range(99) < 40) begin
+          int c = $urandom_range(CHANNELS - 1);
+          if ($urandom_range(1) == 0) pop_block_until[c] = cycle + $urandom_range(400, 50);
+          else read_block[c] = !read_block[c];
+        end
         if (cycle == 20000) start_draining();
       end
       T_CLOSE_RULES, T_HOLD_IN_WORD: begin
