@@ -46,10 +46,12 @@ module bl_ingress_port #(
   localparam logic [TOTAL_WIDTH-1:0] SEG_FULL = TOTAL_WIDTH'(SEG_MAX_BYTES);
   localparam logic [PTR_WIDTH:0] REGION_LIMIT = (PTR_WIDTH + 1)'(SEGBUF_REGION_WORDS);
   localparam logic [BYTE_WIDTH-1:0] WORD_END = BYTE_WIDTH'(BYTES - 1);
+  localparam int unsigned WAIT_WIDTH = $clog2(INGRESS_SLOTS + 1);
 
   logic tready_r;
   logic [TAIL_WIDTH-1:0] tail_r;
   logic [PTR_WIDTH-1:0] next_r;
+  logic [WAIT_WIDTH-1:0] waiting_r;
   logic inflight_r;
   logic [SEG_LEN_WIDTH-1:0] seg_len_r;
   logic mid_packet_r;
@@ -73,6 +75,9 @@ module bl_ingress_port #(
   logic [TAIL_WIDTH-1:0] end_pos;
   logic [PTR_WIDTH-1:0] close_word;
   logic [AXIS_USER_WIDTH-1:0] packet_tuser;
+  logic word_closed;
+  logic word_done;
+  logic [WAIT_WIDTH-1:0] words_added;
 
   assign accept    = i_tvalid && tready_r;
   assign tail_word = tail_r[TAIL_WIDTH-1:BYTE_WIDTH];
@@ -149,11 +154,10 @@ module bl_ingress_port #(
   logic room;
   logic pend_push;
   logic pend_free;
-  logic [PTR_WIDTH-1:0] pend_end;
-  logic [PTR_WIDTH-1:0] pend_ahead;
+  logic pend_last_slot;
   logic pend_done;
   seg_desc_t close_desc;
-  logic [PTR_WIDTH-1:0] close_end_word;
+  logic close_last_slot;
   logic close_blocked;
   logic close_valid;
   logic close_push;
@@ -171,9 +175,11 @@ module bl_ingress_port #(
   // it waits until that segment is done
   assign pend_push = pend_r && room && (pend_desc_r.length != '0 || end_flag_r == '0);
   assign pend_free = !pend_r || pend_push;
-  assign pend_end  = tail_word - PTR_WIDTH'(seg_len_r[SEG_LEN_WIDTH-1:BYTE_WIDTH]);
-  assign pend_ahead = next_r - pend_end;
-  assign pend_done  = pend_desc_r.length == '0 || !pend_ahead[PTR_WIDTH-1];
+  // the pending segment ends where the open one starts, so it is complete
+  // when no more words wait than the open segment has filled
+  assign pend_last_slot = !(tail_word[0] ^ seg_len_r[BYTE_WIDTH]);
+  assign pend_done      = pend_desc_r.length == '0
+      || SEG_LEN_WIDTH'(waiting_r) <= SEG_LEN_WIDTH'(seg_len_r[SEG_LEN_WIDTH-1:BYTE_WIDTH]);
 
   always_comb begin
     close_desc       = '0;
@@ -182,11 +188,11 @@ module bl_ingress_port #(
     if (close_full) begin
       close_desc.length = SEG_LEN_WIDTH'(SEG_MAX_BYTES);
       close_desc.eop    = accept && i_tlast && rest == '0;
-      close_end_word    = tail_word + PTR_WIDTH'(1);
+      close_last_slot   = tail_word[0];
     end else begin
       close_desc.length = total;
       close_desc.eop    = accept && i_tlast;
-      close_end_word    = close_word;
+      close_last_slot   = !close_word[0];
     end
   end
 
@@ -203,9 +209,9 @@ module bl_ingress_port #(
 
   assign push      = pend_push || close_push;
   assign push_desc = pend_push ? pend_desc_r : close_desc;
-  assign push_slot = pend_push ? !pend_end[0] : !close_end_word[0];
-  assign push_done = push && (pend_push ? pend_done
-                                        : close_desc.length == '0 || close_end_word == next_r);
+  assign push_slot = pend_push ? pend_last_slot : close_last_slot;
+  assign push_done = push && (pend_push ? pend_done : close_desc.length == '0
+      || (!close_full && waiting_r == '0 && words_added == '0));
 
   // pending close
   logic pend_nxt;
@@ -230,10 +236,10 @@ module bl_ingress_port #(
   logic [SEG_LEN_WIDTH-1:0] seg_len_nxt;
   logic mid_packet_nxt;
   logic [TAIL_WIDTH-1:0] tail_nxt;
-  logic word_closed;
-  logic word_done;
 
   assign word_closed = (close_take && !close_full) || close_rest;
+  assign words_added = WAIT_WIDTH'(fill[BYTE_WIDTH])
+      + WAIT_WIDTH'(word_closed && fill[BYTE_WIDTH-1:0] != '0);
   assign word_done   = fill[BYTE_WIDTH] || (word_closed && fill != '0);
   assign tail_nxt    = word_closed ? {close_word, BYTE_WIDTH'(0)} : end_pos;
 
@@ -254,16 +260,16 @@ module bl_ingress_port #(
   end
 
   // word requests, one word at a time in order
-  logic [PTR_WIDTH-1:0] waiting;
+  logic [WAIT_WIDTH-1:0] waiting_nxt;
   logic [PTR_WIDTH-1:0] next_nxt;
   logic [BANK_WIDTH-1:0] bank;
 
-  assign waiting  = tail_word - next_r;
-  assign o_wr_req = waiting != '0 || word_done;
+  assign o_wr_req    = waiting_r != '0 || word_done;
+  assign waiting_nxt = waiting_r + words_added - WAIT_WIDTH'(i_wr_grant);
 
   // the waiting word keeps the buffer from taking a full beat, or it ends a
   // closed segment
-  assign o_wr_urgent = waiting > PTR_WIDTH'(1) || (waiting != '0 && tail_byte != '0)
+  assign o_wr_urgent = waiting_r > WAIT_WIDTH'(1) || (waiting_r != '0 && tail_byte != '0)
       || end_flag_r[next_r[0]];
   assign bank     = next_r[BANK_WIDTH-1:0] + BANK_BASE;
   assign next_nxt = next_r + PTR_WIDTH'(i_wr_grant);
@@ -326,11 +332,9 @@ module bl_ingress_port #(
   // registered ready: buffer, region and descriptor room for any next beat.
   // A beat can close two segments only when the open one may reach 56 bytes.
   logic tready_nxt;
-  logic [PTR_WIDTH-1:0] waiting_nxt;
   logic [PTR_WIDTH-1:0] used_nxt;
   logic span_two;
 
-  assign waiting_nxt = tail_nxt[TAIL_WIDTH-1:BYTE_WIDTH] - next_nxt;
   assign span_two    = tail_nxt[BYTE_WIDTH-1:0] != '0;
   assign used_nxt    = tail_nxt[TAIL_WIDTH-1:BYTE_WIDTH] - i_region_head;
 
@@ -341,7 +345,7 @@ module bl_ingress_port #(
     logic two_closes;
     logic desc_ok;
 
-    slots_ok   = span_two ? waiting_nxt == '0 : waiting_nxt <= PTR_WIDTH'(1);
+    slots_ok   = span_two ? waiting_nxt == '0 : waiting_nxt <= WAIT_WIDTH'(1);
     region_ok  = ({1'b0, used_nxt} + (PTR_WIDTH + 1)'(span_two) + 1'b1) <= REGION_LIMIT;
     entry_ok   = i_desc_free == 2'd2 || (i_desc_free == 2'd1 && !push);
     two_closes = seg_len_nxt >= SEG_LEN_WIDTH'(SEG_MAX_BYTES - BYTES);
@@ -358,6 +362,7 @@ module bl_ingress_port #(
       tready_r     <= 1'b1;
       tail_r       <= '0;
       next_r       <= '0;
+      waiting_r    <= '0;
       inflight_r   <= 1'b0;
       seg_len_r    <= '0;
       mid_packet_r <= 1'b0;
@@ -373,6 +378,7 @@ module bl_ingress_port #(
       tready_r     <= tready_nxt;
       tail_r       <= tail_nxt;
       next_r       <= next_nxt;
+      waiting_r    <= waiting_nxt;
       inflight_r   <= i_wr_grant;
       seg_len_r    <= seg_len_nxt;
       mid_packet_r <= mid_packet_nxt;
@@ -391,7 +397,7 @@ module bl_ingress_port #(
 
   assign o_tready   = tready_r && i_rst_n;
   assign o_slot_end = slot_end_r;
-  assign o_busy     = waiting != '0 || inflight_r || seg_len_r != '0 || pend_r || end_flag_r != '0;
+  assign o_busy     = waiting_r != '0 || inflight_r || seg_len_r != '0 || pend_r || end_flag_r != '0;
 
 `ifndef SYNTHESIS
   logic [PTR_WIDTH-1:0] used_now;
@@ -402,12 +408,13 @@ module bl_ingress_port #(
   else $error("ingress port %0d: grant without a request", CHANNEL);
 
   a_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting <= PTR_WIDTH'(INGRESS_SLOTS))
-  else $error("ingress port %0d: %0d words waiting", CHANNEL, waiting);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    waiting_r <= WAIT_WIDTH'(INGRESS_SLOTS) && PTR_WIDTH'(waiting_r) == PTR_WIDTH'(tail_word - next_r))
+  else $error("ingress port %0d: %0d words waiting", CHANNEL, waiting_r);
 
   a_slot_free :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    accept && tail_byte != '0 |-> waiting == '0)
+    accept && tail_byte != '0 |-> waiting_r == '0)
   else $error("ingress port %0d: beat accepted over a waiting word", CHANNEL);
 
   a_region_bound :
