@@ -40,16 +40,16 @@ module tb_ingress;
   } test_t;
 
   localparam string TEST_NAMES[10] = '{
-    "random",
-    "close_rules",
-    "hold_in_word",
-    "region_full",
-    "desc_full",
-    "full_rate",
-    "sparse",
-    "reset",
-    "two_closes",
-    "sparse_random"
+      "random",
+      "close_rules",
+      "hold_in_word",
+      "region_full",
+      "desc_full",
+      "full_rate",
+      "sparse",
+      "reset",
+      "two_closes",
+      "sparse_random"
   };
 
   typedef enum int {
@@ -87,7 +87,6 @@ module tb_ingress;
     beat_t current;
     bit    presenting;
     int    next_due;
-    int    phase;
     int    beats;
     int    bytes;
     int    stall_cycles;
@@ -136,7 +135,7 @@ module tb_ingress;
     bit         checked;
     int         progress;
     int         push_cycle;
-    logic [7:0] data[SEG_MAX];
+    logic [7:0] data       [SEG_MAX];
   endclass
 
   logic clk = 1'b0;
@@ -169,125 +168,124 @@ module tb_ingress;
   logic busy;
 
   bl_ingress_pair #(
-    .NUM_CHANNELS(CHANNELS)
+      .NUM_CHANNELS(CHANNELS)
   ) u_dut (
-    .i_clk            (clk),
-    .i_rst_n          (rst_n),
-    .i_s_axis_tvalid  (s_tvalid),
-    .o_s_axis_tready  (s_tready),
-    .i_s_axis_tdata   (s_tdata),
-    .i_s_axis_tkeep   (s_tkeep),
-    .i_s_axis_tlast   (s_tlast),
-    .i_s_axis_tuser   (s_tuser),
-    .i_hold_cycles    (hold_cycles),
-    .o_desc_valid     (desc_valid),
-    .o_desc_head      (desc_head),
-    .o_desc_word      (desc_word),
-    .i_desc_pop       (desc_pop),
-    .i_rd_push        (rd_push),
-    .i_rd_push_channel(rd_push_channel),
-    .i_rd_push_word   (rd_push_word),
-    .i_rd_push_len    (rd_push_len),
-    .i_rd_push_discard(rd_push_discard),
-    .i_rd_push_tag    (rd_push_tag),
-    .o_rd_push_ready  (rd_push_ready),
-    .o_rd_idle        (rd_idle),
-    .o_rd_valid       (rd_valid),
-    .o_rd_data        (rd_data),
-    .o_rd_tag         (rd_tag),
-    .o_rd_word        (rd_word),
-    .o_rd_bytes       (rd_bytes),
-    .o_busy           (busy)
+      .i_clk            (clk),
+      .i_rst_n          (rst_n),
+      .i_s_axis_tvalid  (s_tvalid),
+      .o_s_axis_tready  (s_tready),
+      .i_s_axis_tdata   (s_tdata),
+      .i_s_axis_tkeep   (s_tkeep),
+      .i_s_axis_tlast   (s_tlast),
+      .i_s_axis_tuser   (s_tuser),
+      .i_hold_cycles    (hold_cycles),
+      .o_desc_valid     (desc_valid),
+      .o_desc_head      (desc_head),
+      .o_desc_word      (desc_word),
+      .i_desc_pop       (desc_pop),
+      .i_rd_push        (rd_push),
+      .i_rd_push_channel(rd_push_channel),
+      .i_rd_push_word   (rd_push_word),
+      .i_rd_push_len    (rd_push_len),
+      .i_rd_push_discard(rd_push_discard),
+      .i_rd_push_tag    (rd_push_tag),
+      .o_rd_push_ready  (rd_push_ready),
+      .o_rd_idle        (rd_idle),
+      .o_rd_valid       (rd_valid),
+      .o_rd_data        (rd_data),
+      .o_rd_tag         (rd_tag),
+      .o_rd_word        (rd_word),
+      .o_rd_bytes       (rd_bytes),
+      .o_busy           (busy)
   );
 
   always #5 clk = ~clk;
 
   // run control
-  int    seed;
-  test_t test;
-  string test_name;
-  int    cycle;
-  int    errors;
-  int    hold;
-  int    close_lat;
-  int    reset_from;
-  int    reset_until;
-  bit    in_reset;
-  int    reset_cycle;
-  bit    draining;
-  int    drain_start;
-  int    quiet_run;
-  int    last_progress;
-  int    max_cycles;
-  bit    directed;
-  int    random_pop;
-  int    random_push;
-  int    plan_end;
-  int    trace;
+  int                 seed;
+  test_t              test;
+  string              test_name;
+  int                 cycle;
+  int                 errors;
+  int                 hold;
+  int                 close_lat;
+  int                 reset_from;
+  int                 reset_until;
+  bit                 in_reset;
+  int                 reset_cycle;
+  bit                 draining;
+  int                 drain_start;
+  int                 quiet_run;
+  int                 last_progress;
+  int                 max_cycles;
+  bit                 directed;
+  int                 random_pop;
+  int                 random_push;
+  int                 plan_end;
+  int                 trace;
 
   // sources
-  stream_source source[CHANNELS];
-  bit    gen_on[CHANNELS];
-  mode_t gen_mode[CHANNELS];
-  int    gen_rate[CHANNELS];
-  int    gen_min[CHANNELS];
-  int    gen_max[CHANNELS];
-  int    gen_gap[CHANNELS];
-  int    gen_period[CHANNELS];
-  int    sample_acc[CHANNELS];
+  stream_source       source              [ CHANNELS];
+  bit                 gen_on              [ CHANNELS];
+  mode_t              gen_mode            [ CHANNELS];
+  int                 gen_rate            [ CHANNELS];
+  int                 gen_min             [ CHANNELS];
+  int                 gen_max             [ CHANNELS];
+  int                 gen_gap             [ CHANNELS];
+  int                 gen_period          [ CHANNELS];
+  int                 sample_acc          [ CHANNELS];
 
   // reference model of the pair
-  item_t   expected[CHANNELS][$];
-  expect_t directed_exp[CHANNELS][$];
-  bit         src_first[CHANNELS];
-  logic [3:0] src_user[CHANNELS];
-  bit         in_packet[CHANNELS];
-  int         open_count[CHANNELS];
-  bit         late_reported[CHANNELS];
-  int         start_word[CHANNELS];
-  bit         prev_hold[CHANNELS];
-  bit         prev_full[CHANNELS];
-  int         prev_first[CHANNELS];
-  int         prev_last_cycle[CHANNELS];
+  item_t              expected            [ CHANNELS] [$];
+  expect_t            directed_exp        [ CHANNELS] [$];
+  bit                 src_first           [ CHANNELS];
+  logic         [3:0] src_user            [ CHANNELS];
+  bit                 in_packet           [ CHANNELS];
+  int                 open_count          [ CHANNELS];
+  bit                 late_reported       [ CHANNELS];
+  int                 start_word          [ CHANNELS];
+  bit                 prev_hold           [ CHANNELS];
+  bit                 prev_full           [ CHANNELS];
+  int                 prev_first          [ CHANNELS];
+  int                 prev_last_cycle     [ CHANNELS];
 
   // transmitter model
-  int        pop_pct;
-  int        push_pct;
-  int        discard_pct;
-  int        pop_block_until[CHANNELS];
-  bit        read_block[CHANNELS];
-  read_entry pending[$];
-  read_entry channel_reads[CHANNELS][$];
-  read_entry tag_map[int];
-  bit        stale_tag[TAG_COUNT];
-  int        next_tag;
-  int        last_push;
-  bit        head_seen[CHANNELS];
-  int        head_visible[CHANNELS];
-  int        desc_low_run[CHANNELS];
-  int        room_run[CHANNELS];
-  int        idle_low_run;
+  int                 pop_pct;
+  int                 push_pct;
+  int                 discard_pct;
+  int                 pop_block_until     [ CHANNELS];
+  bit                 read_block          [ CHANNELS];
+  read_entry          pending             [        $];
+  read_entry          channel_reads       [ CHANNELS] [$];
+  read_entry          tag_map             [int];
+  bit                 stale_tag           [TAG_COUNT];
+  int                 next_tag;
+  int                 last_push;
+  bit                 head_seen           [ CHANNELS];
+  int                 head_visible        [ CHANNELS];
+  int                 desc_low_run        [ CHANNELS];
+  int                 room_run            [ CHANNELS];
+  int                 idle_low_run;
 
   // statistics and cover counts
-  int seg_total;
-  int seg_hold;
-  int seg_full;
-  int seg_eop;
-  int seg_zero_sop;
-  int seg_zero_after;
-  int seg_hold_in_word;
-  int seg_two_closes;
-  int seg_discarded;
-  int beats_null;
-  int beats_sparse_keep;
-  int packets_null_first;
-  int stall_region;
-  int stall_desc;
-  int first_cycle_accepts;
-  int words_read;
-  int bytes_read;
-  int measure_start;
-  bit measuring;
+  int                 seg_total;
+  int                 seg_hold;
+  int                 seg_full;
+  int                 seg_eop;
+  int                 seg_zero_sop;
+  int                 seg_zero_after;
+  int                 seg_hold_in_word;
+  int                 seg_two_closes;
+  int                 seg_discarded;
+  int                 beats_null;
+  int                 beats_sparse_keep;
+  int                 packets_null_first;
+  int                 stall_region;
+  int                 stall_desc;
+  int                 first_cycle_accepts;
+  int                 words_read;
+  int                 bytes_read;
+  int                 measure_start;
 
   // reporting
 
@@ -435,7 +433,7 @@ module tb_ingress;
   function automatic void accept_beat(int c, beat_t beat);
     item_t item;
     if (src_first[c]) begin
-      src_user[c] = beat.user;
+      src_user[c]  = beat.user;
       src_first[c] = 1'b0;
       if (beat.keep == 8'h00) packets_null_first++;
     end
@@ -462,8 +460,8 @@ module tb_ingress;
     source[c].beats++;
     source[c].bytes += popcount8(beat.keep);
     if (trace == c) begin
-      $display("trace cycle %0d channel %0d accept keep %02h last %0b user %0h", cycle, c, beat.keep,
-               beat.last, beat.user);
+      $display("trace cycle %0d channel %0d accept keep %02h last %0b user %0h", cycle, c,
+               beat.keep, beat.last, beat.user);
     end
     last_progress = cycle;
   endfunction
@@ -481,12 +479,20 @@ module tb_ingress;
     if (directed_exp[c].size() != 0) begin
       expect_t want = directed_exp[c].pop_front();
       if (want.length != length || want.sop != desc.sop || want.eop != desc.eop) begin
-        fail(c, $sformatf("segment length %0d sop %0b eop %0b, expected length %0d sop %0b eop %0b",
-                          length, desc.sop, desc.eop, want.length, want.sop, want.eop));
+        fail(c, $sformatf(
+             "segment length %0d sop %0b eop %0b, expected length %0d sop %0b eop %0b",
+             length,
+             desc.sop,
+             desc.eop,
+             want.length,
+             want.sop,
+             want.eop
+             ));
       end
     end else if (directed) begin
-      fail(c, $sformatf("segment length %0d sop %0b eop %0b beyond the expected list", length,
-                        desc.sop, desc.eop));
+      fail(c, $sformatf(
+           "segment length %0d sop %0b eop %0b beyond the expected list", length, desc.sop, desc.eop
+           ));
     end
 
     if (length > SEG_MAX) begin
@@ -515,9 +521,14 @@ module tb_ingress;
       if (!item.null_last) begin
         fail(c, "zero-length segment although the TLAST beat carried bytes");
       end else if (in_packet[c] && prev_hold[c] && item.cycle < prev_first[c] + hold - HOLD_EARLY) begin
-        fail(c, $sformatf({"null TLAST beat at cycle %0d came before the open segment's hold ",
-                           "time (first byte at cycle %0d) but did not close it with eop"},
-                          item.cycle, prev_first[c]));
+        fail(c, $sformatf(
+             {
+               "null TLAST beat at cycle %0d came before the open segment's hold ",
+               "time (first byte at cycle %0d) but did not close it with eop"
+             },
+             item.cycle,
+             prev_first[c]
+             ));
       end
       if (desc.sop) seg_zero_sop++;
       else seg_zero_after++;
@@ -541,8 +552,15 @@ module tb_ingress;
       data[i] = item.data;
       if (i == 0) first = item.cycle;
       else if (item.cycle >= first + hold + HOLD_LATE) begin
-        fail(c, $sformatf({"byte %0d accepted at cycle %0d joined a segment whose hold timer ",
-                           "expired at cycle %0d"}, i, item.cycle, first + hold));
+        fail(c, $sformatf(
+             {
+               "byte %0d accepted at cycle %0d joined a segment whose hold timer ",
+               "expired at cycle %0d"
+             },
+             i,
+             item.cycle,
+             first + hold
+             ));
       end
       last_cycle = item.cycle;
     end
@@ -553,8 +571,14 @@ module tb_ingress;
       end else begin
         item = expected[c].pop_front();
         if (item.null_last && item.cycle >= first + hold + HOLD_LATE) begin
-          fail(c, $sformatf({"null TLAST beat at cycle %0d closed with eop a segment whose hold ",
-                             "timer expired at cycle %0d"}, item.cycle, first + hold));
+          fail(c, $sformatf(
+               {
+                 "null TLAST beat at cycle %0d closed with eop a segment whose hold ",
+                 "timer expired at cycle %0d"
+               },
+               item.cycle,
+               first + hold
+               ));
         end
         if (prev_full[c] && in_packet[c] && last_cycle == prev_last_cycle[c]) seg_two_closes++;
       end
@@ -567,14 +591,29 @@ module tb_ingress;
         seg_hold++;
         if (length % 8 != 0) seg_hold_in_word++;
         if (visible < first + hold) begin
-          fail(c, $sformatf({"hold close of %0d bytes visible at cycle %0d, before the hold time ",
-                             "of its first byte (cycle %0d + %0d)"}, length, visible, first, hold));
+          fail(c, $sformatf(
+               {
+                 "hold close of %0d bytes visible at cycle %0d, before the hold time ",
+                 "of its first byte (cycle %0d + %0d)"
+               },
+               length,
+               visible,
+               first,
+               hold
+               ));
         end
         if (expected[c].size() != 0 && expected[c][0].cycle < first + hold - HOLD_EARLY) begin
           text = expected[c][0].last ? "null TLAST" : "next byte";
-          fail(c, $sformatf({"hold close of %0d bytes (first byte at cycle %0d) left out the %s ",
-                             "accepted at cycle %0d, before the hold time"}, length, first, text,
-                            expected[c][0].cycle));
+          fail(c, $sformatf(
+               {
+                 "hold close of %0d bytes (first byte at cycle %0d) left out the %s ",
+                 "accepted at cycle %0d, before the hold time"
+               },
+               length,
+               first,
+               text,
+               expected[c][0].cycle
+               ));
         end
       end else begin
         seg_full++;
@@ -597,12 +636,14 @@ module tb_ingress;
     deadline = expected[c][0].cycle + hold + close_lat;
     foreach (expected[c][i]) begin
       if (expected[c][i].last) begin
-        if (expected[c][i].cycle + close_lat < deadline) deadline = expected[c][i].cycle + close_lat;
+        if (expected[c][i].cycle + close_lat < deadline)
+          deadline = expected[c][i].cycle + close_lat;
         break;
       end
       count++;
       if (count == SEG_MAX) begin
-        if (expected[c][i].cycle + close_lat < deadline) deadline = expected[c][i].cycle + close_lat;
+        if (expected[c][i].cycle + close_lat < deadline)
+          deadline = expected[c][i].cycle + close_lat;
         break;
       end
     end
@@ -619,7 +660,8 @@ module tb_ingress;
       if (pending[i].channel == c) count += pending[i].words;
     end
     foreach (channel_reads[c][i]) begin
-      if (!channel_reads[c][i].discard) count += channel_reads[c][i].words - channel_reads[c][i].next;
+      if (!channel_reads[c][i].discard)
+        count += channel_reads[c][i].words - channel_reads[c][i].next;
     end
     return count;
   endfunction
@@ -645,8 +687,12 @@ module tb_ingress;
       if (rd_valid[b]) begin
         int tag = int'(rd_tag[b]);
         if (!tag_map.exists(tag)) begin
-          if (stale_tag[tag]) fail(-1, $sformatf("bank %0d returned a word of tag %0d from before the reset", b, tag));
-          else fail(-1, $sformatf("bank %0d returned a word of tag %0d, which is not outstanding", b, tag));
+          if (stale_tag[tag])
+            fail(-1, $sformatf("bank %0d returned a word of tag %0d from before the reset", b, tag
+                 ));
+          else
+            fail(-1, $sformatf(
+                 "bank %0d returned a word of tag %0d, which is not outstanding", b, tag));
         end else begin
           banks_of_tag[tag].push_back(b);
         end
@@ -664,31 +710,51 @@ module tb_ingress;
         end
         if (!banks_of_tag.exists(entry.tag)) break;
         indices.delete();
-        foreach (banks_of_tag[entry.tag][i]) indices.push_back(int'(rd_word[banks_of_tag[entry.tag][i]]));
+        foreach (banks_of_tag[entry.tag][i])
+        indices.push_back(int'(rd_word[banks_of_tag[entry.tag][i]]));
         indices.sort();
         foreach (indices[i]) begin
           if (indices[i] != entry.next + i) begin
-            fail(c, $sformatf("tag %0d returned word %0d, expected word %0d", entry.tag, indices[i],
-                              entry.next + i));
+            fail(c, $sformatf(
+                 "tag %0d returned word %0d, expected word %0d",
+                 entry.tag,
+                 indices[i],
+                 entry.next + i
+                 ));
           end
         end
         foreach (banks_of_tag[entry.tag][i]) begin
-          bank = banks_of_tag[entry.tag][i];
+          bank  = banks_of_tag[entry.tag][i];
           index = int'(rd_word[bank]);
           if (index >= entry.words) continue;
           want = (entry.length - 8 * index > 8) ? 8 : entry.length - 8 * index;
           if (int'(rd_bytes[bank]) != want) begin
-            fail(c, $sformatf("tag %0d word %0d has %0d bytes, expected %0d", entry.tag, index,
-                              rd_bytes[bank], want));
+            fail(c, $sformatf(
+                 "tag %0d word %0d has %0d bytes, expected %0d",
+                 entry.tag,
+                 index,
+                 rd_bytes[bank],
+                 want
+                 ));
           end
           if (bank != (entry.word + index + c) % BANKS) begin
-            fail(c, $sformatf("tag %0d word %0d came from bank %0d, expected bank %0d", entry.tag,
-                              index, bank, (entry.word + index + c) % BANKS));
+            fail(c, $sformatf(
+                 "tag %0d word %0d came from bank %0d, expected bank %0d",
+                 entry.tag,
+                 index,
+                 bank,
+                 (entry.word + index + c) % BANKS
+                 ));
           end
           for (int k = 0; k < want; k++) begin
             if (entry.checked && rd_data[bank][8*k+:8] !== entry.data[8*index+k]) begin
-              fail(c, $sformatf("tag %0d segment byte %0d is %02h, expected %02h", entry.tag,
-                                8 * index + k, rd_data[bank][8*k+:8], entry.data[8*index+k]));
+              fail(c, $sformatf(
+                   "tag %0d segment byte %0d is %02h, expected %02h",
+                   entry.tag,
+                   8 * index + k,
+                   rd_data[bank][8*k+:8],
+                   entry.data[8*index+k]
+                   ));
             end
           end
           bytes_read += want;
@@ -709,14 +775,18 @@ module tb_ingress;
     tags.delete();
     foreach (banks_of_tag[tag]) tags.push_back(tag);
     foreach (tags[i]) begin
-      fail(tag_map[tags[i]].channel, $sformatf("tag %0d returned a word out of push order", tags[i]));
+      fail(tag_map[tags[i]].channel, $sformatf("tag %0d returned a word out of push order", tags[i]
+           ));
     end
 
     for (int c = 0; c < CHANNELS; c++) begin
       if (channel_reads[c].size() != 0 && !channel_reads[c][0].discard &&
           cycle - channel_reads[c][0].progress > READ_WAIT) begin
-        fail(c, $sformatf("read of tag %0d waited %0d cycles for a word", channel_reads[c][0].tag,
-                          cycle - channel_reads[c][0].progress));
+        fail(c, $sformatf(
+             "read of tag %0d waited %0d cycles for a word",
+             channel_reads[c][0].tag,
+             cycle - channel_reads[c][0].progress
+             ));
         channel_reads[c][0].progress = cycle;
       end
     end
@@ -736,14 +806,15 @@ module tb_ingress;
           head_seen[ch] = 1'b1;
           head_visible[ch] = cycle;
         end
-        if (cycle >= pop_block_until[ch] && pending_count(ch) < PENDING_MAX) candidates.push_back(ch);
+        if (cycle >= pop_block_until[ch] && pending_count(ch) < PENDING_MAX)
+          candidates.push_back(ch);
       end else begin
         desc_low_run[ch]++;
       end
     end
     if (candidates.size() == 0 || $urandom_range(99) >= pop_pct) return;
 
-    c = candidates[$urandom_range(candidates.size() - 1)];
+    c = candidates[$urandom_range(candidates.size()-1)];
     desc_pop[c] = 1'b1;
     head_seen[c] = 1'b0;
     late_reported[c] = 1'b0;
@@ -758,9 +829,10 @@ module tb_ingress;
     entry.checked = match_segment(c, desc_head[c], entry.word, head_visible[c], bytes);
     entry.data = bytes;
     if (trace == c) begin
-      $display("trace cycle %0d channel %0d pop length %0d sop %0b eop %0b tuser %0h word %0d visible %0d",
-               cycle, c, entry.length, desc_head[c].sop, desc_head[c].eop, desc_head[c].tuser,
-               entry.word, head_visible[c]);
+      $display(
+          "trace cycle %0d channel %0d pop length %0d sop %0b eop %0b tuser %0h word %0d visible %0d",
+          cycle, c, entry.length, desc_head[c].sop, desc_head[c].eop, desc_head[c].tuser,
+          entry.word, head_visible[c]);
     end
     if (entry.length > SEG_MAX) entry.length = SEG_MAX;
     if (entry.length != 0) pending.push_back(entry);
@@ -816,14 +888,15 @@ module tb_ingress;
       s_tkeep[c] = source[c].current.keep;
       s_tlast[c] = source[c].current.last;
       s_tuser[c] = source[c].current.user;
-      if (source[c].backlog(cycle) > source[c].backlog_max) source[c].backlog_max = source[c].backlog(cycle);
+      if (source[c].backlog(cycle) > source[c].backlog_max)
+        source[c].backlog_max = source[c].backlog(cycle);
       if (!offered) begin
         source[c].stall_run = 0;
       end else if (s_tready[c]) begin
         if (reset_cycle == 1) first_cycle_accepts++;
         accept_beat(c, source[c].current);
         source[c].presenting = 1'b0;
-        source[c].stall_run = 0;
+        source[c].stall_run  = 0;
       end else begin
         source[c].stall_cycles++;
         source[c].stall_run++;
@@ -846,28 +919,51 @@ module tb_ingress;
       else room_run[c] = 0;
 
       if (desc_low_run[c] >= EMPTY_RUN && room_run[c] >= close_lat && expected[c].size() != 0 &&
-          !late_reported[c] && cycle > close_deadline(c)) begin
-        fail(c, $sformatf({"no descriptor by cycle %0d for the open segment whose oldest item ",
-                           "was accepted at cycle %0d"}, close_deadline(c), expected[c][0].cycle));
+          !late_reported[c] && cycle > close_deadline(
+              c
+          )) begin
+        fail(c, $sformatf(
+             {
+               "no descriptor by cycle %0d for the open segment whose oldest item ",
+               "was accepted at cycle %0d"
+             },
+             close_deadline(
+                 c
+             ),
+             expected[c][0].cycle
+             ));
         late_reported[c] = 1'b1;
       end
 
       if (words_of(open_bytes(c)) + unread_words(c) > REGION_WORDS + REGION_SLACK) begin
-        fail(c, $sformatf("%0d unread words accepted into a region of %0d",
-                          words_of(open_bytes(c)) + unread_words(c), REGION_WORDS));
+        fail(c, $sformatf(
+             "%0d unread words accepted into a region of %0d",
+             words_of(
+                 open_bytes(c)
+             ) + unread_words(
+                 c
+             ),
+             REGION_WORDS
+             ));
       end
 
-      if (source[c].stall_run > STALL_LIMIT && desc_low_run[c] >= source[c].stall_run &&
-          open_bytes(c) <= 64 && unread_words(c) <= 8) begin
-        fail(c, $sformatf("TREADY low for %0d cycles with room in the region and descriptor queue",
-                          source[c].stall_run));
+      if (source[c].stall_run > STALL_LIMIT && desc_low_run[c] >= source[c].stall_run && open_bytes(
+              c
+          ) <= 64 && unread_words(
+              c
+          ) <= 8) begin
+        fail(c, $sformatf(
+             "TREADY low for %0d cycles with room in the region and descriptor queue",
+             source[c].stall_run
+             ));
         source[c].stall_run = 0;
       end
 
       if (desc_low_run[c] >= EMPTY_RUN && expected[c].size() != 0 &&
           expected[c][0].cycle <= cycle - EMPTY_RUN && !busy) begin
-        fail(c, $sformatf("o_busy low while a byte accepted at cycle %0d has no descriptor",
-                          expected[c][0].cycle));
+        fail(c, $sformatf(
+             "o_busy low while a byte accepted at cycle %0d has no descriptor", expected[c][0].cycle
+             ));
       end
 
       foreach (channel_reads[c][i]) begin
@@ -1043,7 +1139,7 @@ module tb_ingress;
     directed = 1'b0;
     case (test)
       T_RANDOM: begin
-        int holds[8] = '{1, 2, 3, 8, 16, 32, 64, 255};
+        int holds [8] = '{1, 2, 3, 8, 16, 32, 64, 255};
         int reader[3] = '{40, 80, 100};
         hold = holds[$urandom_range(7)];
         pop_pct = reader[$urandom_range(2)];
@@ -1053,16 +1149,16 @@ module tb_ingress;
         discard_pct = 6;
         for (int c = 0; c < CHANNELS; c++) begin
           int rates[4] = '{5, 20, 50, 100};
-          gen_on[c] = 1'b1;
+          gen_on[c]   = 1'b1;
           gen_rate[c] = rates[$urandom_range(3)];
-          gen_max[c] = 20;
-          gen_gap[c] = 10;
+          gen_max[c]  = 20;
+          gen_gap[c]  = 10;
         end
       end
       T_CLOSE_RULES: begin
         // one channel at a time, so the light-load close latency applies
         int due = 20;
-        directed = 1'b1;
+        directed  = 1'b1;
         close_lat = CLOSE_LIGHT;
         for (int c = 0; c < CHANNELS; c++) due = plan_close_rules(c, due);
         plan_end = due;
@@ -1070,12 +1166,12 @@ module tb_ingress;
       T_HOLD_IN_WORD: begin
         hold = ($urandom_range(1) == 0) ? 8 : 16;
         for (int c = 0; c < CHANNELS; c++) begin
-          gen_on[c] = (c != 0);
+          gen_on[c]   = (c != 0);
           gen_mode[c] = MODE_TRICKLE;
           gen_rate[c] = 60;
-          gen_min[c] = 3;
-          gen_max[c] = 12;
-          gen_gap[c] = 40;
+          gen_min[c]  = 3;
+          gen_max[c]  = 12;
+          gen_gap[c]  = 40;
         end
         // the directed case first on channel 0
         directed = 1'b0;
@@ -1089,26 +1185,26 @@ module tb_ingress;
       end
       T_REGION_FULL: begin
         for (int c = 0; c < CHANNELS; c++) begin
-          gen_on[c] = 1'b1;
+          gen_on[c]   = 1'b1;
           gen_mode[c] = (c < 4) ? MODE_FULL : MODE_RANDOM;
           gen_rate[c] = (c < 4) ? 100 : 20;
-          gen_min[c] = (c < 4) ? 4 : 1;
-          gen_max[c] = (c < 4) ? 40 : 8;
+          gen_min[c]  = (c < 4) ? 4 : 1;
+          gen_max[c]  = (c < 4) ? 40 : 8;
         end
       end
       T_DESC_FULL: begin
         for (int c = 0; c < CHANNELS; c++) begin
-          gen_on[c] = 1'b1;
+          gen_on[c]   = 1'b1;
           gen_rate[c] = 50;
-          gen_max[c] = 2;
+          gen_max[c]  = 2;
         end
       end
       T_FULL_RATE: begin
         for (int c = 0; c < CHANNELS; c++) begin
           gen_mode[c] = MODE_FULL;
           gen_rate[c] = 100;
-          gen_min[c] = 2;
-          gen_max[c] = 128;
+          gen_min[c]  = 2;
+          gen_max[c]  = 128;
         end
       end
       T_SPARSE, T_SPARSE_RANDOM: begin
@@ -1131,14 +1227,14 @@ module tb_ingress;
         end
       end
       T_RESET: begin
-        pop_pct = 80;
+        pop_pct  = 80;
         push_pct = 90;
         for (int c = 0; c < CHANNELS; c++) begin
           int rates[3] = '{20, 50, 100};
-          gen_on[c] = 1'b1;
+          gen_on[c]   = 1'b1;
           gen_rate[c] = rates[$urandom_range(2)];
-          gen_max[c] = 12;
-          gen_gap[c] = 5;
+          gen_max[c]  = 12;
+          gen_gap[c]  = 5;
         end
       end
       T_TWO_CLOSES: begin
@@ -1156,19 +1252,18 @@ module tb_ingress;
   localparam int FULL_ALL = FULL_GROUP + 400;
 
   function automatic void begin_measure();
-    measuring = 1'b1;
     measure_start = cycle;
     for (int c = 0; c < CHANNELS; c++) source[c].clear_stats();
   endfunction
 
   function automatic void report_ports(string label, int ports[$]);
-    int span = cycle - measure_start;
-    int total = 0;
+    int  span = cycle - measure_start;
+    int  total = 0;
     real lowest = 1.0;
     real rate;
-    int stalls = 0;
-    int longest = 0;
-    int backlog = 0;
+    int  stalls = 0;
+    int  longest = 0;
+    int  backlog = 0;
     foreach (ports[i]) begin
       total += source[ports[i]].bytes;
       rate = real'(source[ports[i]].beats) / real'(span);
@@ -1177,10 +1272,11 @@ module tb_ingress;
       if (source[ports[i]].stall_max > longest) longest = source[ports[i]].stall_max;
       if (source[ports[i]].backlog_max > backlog) backlog = source[ports[i]].backlog_max;
     end
-    $display("%s", $sformatf({"RESULT %s ports %0d cycles %0d bytes_per_cycle %0.2f ",
-                              "lowest_port_beats_per_cycle %0.3f stall_cycles %0d longest_stall %0d ",
-                              "max_backlog %0d"}, label, ports.size(), span, real'(total) / real'(span),
-                             lowest, stalls, longest, backlog));
+    $display("%s", $sformatf(
+                       {"RESULT %s ports %0d cycles %0d bytes_per_cycle %0.2f ",
+                        "lowest_port_beats_per_cycle %0.3f stall_cycles %0d longest_stall %0d ",
+                        "max_backlog %0d"}, label, ports.size(), span, real'(total) / real'(span),
+                         lowest, stalls, longest, backlog));
   endfunction
 
   // per-cycle scenario control
@@ -1213,7 +1309,8 @@ module tb_ingress;
         end
         if (cycle == 1000 || cycle == 2500 || cycle == 4000) begin
           for (int c = 0; c < 4; c++) begin
-            if (source[c].stall_max < 50) fail(c, "TREADY never stayed low while the channel was not read");
+            if (source[c].stall_max < 50)
+              fail(c, "TREADY never stayed low while the channel was not read");
             read_block[c] = 1'b0;
           end
         end
@@ -1241,7 +1338,8 @@ module tb_ingress;
         if (cycle == 1800) for (int c = 0; c < CHANNELS; c += 2) pop_block_until[c] = 2100;
         if (cycle == 699 || cycle == 1399) begin
           for (int c = 0; c < 8; c++) begin
-            if (source[c].stall_max < 100) fail(c, "TREADY never stayed low while descriptors were not popped");
+            if (source[c].stall_max < 100)
+              fail(c, "TREADY never stayed low while descriptors were not popped");
           end
         end
         if (cycle == 3000) start_draining();
@@ -1257,8 +1355,10 @@ module tb_ingress;
             ports.push_back(port);
             report_ports("full_rate_one_port", ports);
             if (source[port].stall_cycles != 0) begin
-              fail(port, $sformatf("TREADY low for %0d cycles at one beat per cycle on one port",
-                                   source[port].stall_cycles));
+              fail(port, $sformatf(
+                   "TREADY low for %0d cycles at one beat per cycle on one port",
+                   source[port].stall_cycles
+                   ));
             end
             gen_on[port] = 1'b0;
           end
@@ -1270,8 +1370,11 @@ module tb_ingress;
           report_ports("full_rate_three_ports", ports);
           for (int c = 0; c < 3; c++) begin
             if (source[c].beats < (cycle - measure_start) * 95 / 100) begin
-              fail(c, $sformatf("%0d beats in %0d cycles with three ports at full rate",
-                                source[c].beats, cycle - measure_start));
+              fail(c, $sformatf(
+                   "%0d beats in %0d cycles with three ports at full rate",
+                   source[c].beats,
+                   cycle - measure_start
+                   ));
             end
             gen_on[c] = 1'b0;
           end
@@ -1287,8 +1390,9 @@ module tb_ingress;
           report_ports("full_rate_sixteen_ports", ports);
           for (int c = 0; c < CHANNELS; c++) begin
             if (source[c].bytes * CHANNELS * 4 < total) begin
-              fail(c, $sformatf("port carried %0d of %0d bytes with all 16 at full rate",
-                                source[c].bytes, total));
+              fail(c, $sformatf(
+                   "port carried %0d of %0d bytes with all 16 at full rate", source[c].bytes, total
+                   ));
             end
           end
           start_draining();
@@ -1304,7 +1408,8 @@ module tb_ingress;
               sparse_reported[c] = 1'b1;
             end
             if (!sparse_reported[c] && source[c].stall_run > SPARSE_STALL) begin
-              fail(c, $sformatf("TREADY low for %0d cycles at a sparse source", source[c].stall_run));
+              fail(c, $sformatf("TREADY low for %0d cycles at a sparse source", source[c].stall_run
+                   ));
               sparse_reported[c] = 1'b1;
             end
           end
@@ -1322,7 +1427,7 @@ module tb_ingress;
         if (cycle == 2100) pop_pct = 80;
         if (cycle == 5100) push_pct = 90;
         if (cycle == 2000 || cycle == 5000 || cycle == 8000 || cycle == 8050) begin
-          reset_from = cycle + $urandom_range(40);
+          reset_from  = cycle + $urandom_range(40);
           reset_until = reset_from + $urandom_range(5, 1);
         end
         if (cycle == 12000) start_draining();
@@ -1342,8 +1447,20 @@ module tb_ingress;
             int open = $urandom_range(55, 49);
             logic [7:0] keep = 8'($urandom);
             while (open + popcount8(keep) <= SEG_MAX) keep = keep | 8'(1 << $urandom_range(7));
-            void'(plan_two_closes(c, 1110 + $urandom_range(6), $urandom_range(2, 1), open,
-                                  1300 + $urandom_range(60), keep));
+            void'(plan_two_closes(
+                c,
+                1110 + $urandom_range(
+                    6
+                ),
+                $urandom_range(
+                    2, 1
+                ),
+                open,
+                1300 + $urandom_range(
+                    60
+                ),
+                keep
+            ));
           end
         end
         if (cycle == 1500) start_draining();
@@ -1368,17 +1485,21 @@ module tb_ingress;
       end
       reset_cycle++;
       if (reset_cycle >= 2 && (desc_valid != '0 || rd_valid != '0 || rd_push_ready)) begin
-        fail(-1, $sformatf("desc_valid %h rd_valid %h rd_push_ready %b in reset", desc_valid,
-                           rd_valid, rd_push_ready));
+        fail(-1, $sformatf(
+             "desc_valid %h rd_valid %h rd_push_ready %b in reset",
+             desc_valid,
+             rd_valid,
+             rd_push_ready
+             ));
       end
       desc_pop = '0;
-      rd_push = 1'b0;
+      rd_push  = 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
         s_tvalid[c] = source[c].offer(cycle);
-        s_tdata[c] = source[c].current.data;
-        s_tkeep[c] = source[c].current.keep;
-        s_tlast[c] = source[c].current.last;
-        s_tuser[c] = source[c].current.user;
+        s_tdata[c]  = source[c].current.data;
+        s_tkeep[c]  = source[c].current.keep;
+        s_tlast[c]  = source[c].current.last;
+        s_tuser[c]  = source[c].current.user;
         if (s_tvalid[c] && s_tready[c]) fail(c, "beat accepted in reset");
       end
       return;
@@ -1389,11 +1510,12 @@ module tb_ingress;
       reset_cycle = 1;
       // every region and queue is empty, so an offered beat must be taken
       for (int c = 0; c < CHANNELS; c++) begin
-        if (source[c].presenting && !s_tready[c]) fail(c, "TREADY low in the first cycle after reset");
+        if (source[c].presenting && !s_tready[c])
+          fail(c, "TREADY low in the first cycle after reset");
       end
       if (desc_valid != '0 || rd_valid != '0) begin
-        fail(-1, $sformatf("desc_valid %h rd_valid %h in the first cycle after reset", desc_valid,
-                           rd_valid));
+        fail(-1, $sformatf(
+             "desc_valid %h rd_valid %h in the first cycle after reset", desc_valid, rd_valid));
       end
       if (busy) fail(-1, "o_busy high in the first cycle after reset");
     end else begin
@@ -1412,8 +1534,15 @@ module tb_ingress;
   for (genvar c = 0; c < CHANNELS; c++) begin : g_port
     a_axis_stable :
     assert property (@(posedge clk) disable iff (!rst_n)
-      s_tvalid[c] && !s_tready[c] |=> s_tvalid[c] && $stable(s_tdata[c]) && $stable(s_tkeep[c])
-          && $stable(s_tlast[c]) && $stable(s_tuser[c]))
+      s_tvalid[c] && !s_tready[c] |=> s_tvalid[c] && $stable(
+        s_tdata[c]
+    ) && $stable(
+        s_tkeep[c]
+    ) && $stable(
+        s_tlast[c]
+    ) && $stable(
+        s_tuser[c]
+    ))
     else $error("AXI-Stream beat changed before acceptance on port %0d", c);
 
     a_no_accept_in_reset :
@@ -1422,8 +1551,11 @@ module tb_ingress;
 
     a_desc_held :
     assert property (@(posedge clk) disable iff (!rst_n)
-      desc_valid[c] && !desc_pop[c] |=> desc_valid[c] && $stable(desc_head[c])
-          && $stable(desc_word[c]))
+      desc_valid[c] && !desc_pop[c] |=> desc_valid[c] && $stable(
+        desc_head[c]
+    ) && $stable(
+        desc_word[c]
+    ))
     else $error("descriptor of channel %0d changed before it was popped", c);
 
     a_pop_valid :
@@ -1507,8 +1639,12 @@ module tb_ingress;
         if (cycle - drain_start > DRAIN_LIMIT) begin
           for (int c = 0; c < CHANNELS; c++) begin
             if (!source[c].idle() || expected[c].size() != 0 || channel_reads[c].size() != 0) begin
-              fail(c, $sformatf("not drained: source idle %0b, %0d items without a descriptor, %0d reads",
-                                source[c].idle(), expected[c].size(), channel_reads[c].size()));
+              fail(c, $sformatf(
+                   "not drained: source idle %0b, %0d items without a descriptor, %0d reads",
+                   source[c].idle(),
+                   expected[c].size(),
+                   channel_reads[c].size()
+                   ));
             end
           end
           fail(-1, $sformatf("drain timed out, rd_idle %0b o_busy %0b", rd_idle, busy));
@@ -1523,8 +1659,11 @@ module tb_ingress;
 
     for (int c = 0; c < CHANNELS; c++) begin
       if (directed_exp[c].size() != 0) begin
-        fail(c, $sformatf("%0d expected segments never arrived, next length %0d", directed_exp[c].size(),
-                          directed_exp[c][0].length));
+        fail(c, $sformatf(
+             "%0d expected segments never arrived, next length %0d",
+             directed_exp[c].size(),
+             directed_exp[c][0].length
+             ));
       end
     end
 
@@ -1541,20 +1680,23 @@ module tb_ingress;
       T_HOLD_IN_WORD: if (seg_hold_in_word < 100) fail(-1, "too few hold closes inside a word");
       T_REGION_FULL: if (stall_region == 0) fail(-1, "no stall with a full region");
       T_DESC_FULL: if (stall_desc == 0) fail(-1, "no stall with a full descriptor queue");
-      T_RESET: if (first_cycle_accepts == 0) fail(-1, "no beat accepted in the first cycle after a reset");
-      T_TWO_CLOSES: if (seg_two_closes < 2 + CHANNELS) fail(-1, "too few beats that closed two segments");
+      T_RESET:
+      if (first_cycle_accepts == 0) fail(-1, "no beat accepted in the first cycle after a reset");
+      T_TWO_CLOSES:
+      if (seg_two_closes < 2 + CHANNELS) fail(-1, "too few beats that closed two segments");
       default: ;
     endcase
 
     $display("%s", $sformatf({"RESULT segments %0d hold %0d full %0d eop %0d zero_sop %0d ",
                               "zero_after_hold %0d hold_in_word %0d two_closes %0d discarded %0d"},
-                             seg_total, seg_hold, seg_full, seg_eop, seg_zero_sop, seg_zero_after,
-                             seg_hold_in_word, seg_two_closes, seg_discarded));
-    $display("%s", $sformatf({"RESULT null_beats %0d scattered_keep_beats %0d null_first_packets %0d ",
-                              "stalls_region %0d stalls_desc %0d first_cycle_accepts %0d words_read %0d ",
-                              "bytes_read %0d cycles %0d"}, beats_null, beats_sparse_keep,
-                             packets_null_first, stall_region, stall_desc, first_cycle_accepts,
-                             words_read, bytes_read, cycle));
+                               seg_total, seg_hold, seg_full, seg_eop, seg_zero_sop,
+                               seg_zero_after, seg_hold_in_word, seg_two_closes, seg_discarded));
+    $display("%s",
+             $sformatf(
+                 {"RESULT null_beats %0d scattered_keep_beats %0d null_first_packets %0d ",
+                  "stalls_region %0d stalls_desc %0d first_cycle_accepts %0d words_read %0d ",
+                  "bytes_read %0d cycles %0d"}, beats_null, beats_sparse_keep, packets_null_first,
+                   stall_region, stall_desc, first_cycle_accepts, words_read, bytes_read, cycle));
 
     if (errors == 0) begin
       $display("TEST PASSED");
