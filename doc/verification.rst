@@ -684,8 +684,9 @@ and popped descriptors.
        100 cycles after reading resumes.
    * - 4
      - ``desc_full``
-     - packets of one or two beats with pops held back on half or all of the
-       channels for 300 to 400 cycles. TREADY must stay low for 100 cycles
+     - packets of one or two beats and a hold time of 4, 8 or 32 cycles,
+       with pops held back on half or all of the channels for 300 to 400
+       cycles. TREADY must stay low for 100 cycles
        or more.
    * - 5
      - ``full_rate``

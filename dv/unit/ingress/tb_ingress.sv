@@ -1193,10 +1193,13 @@ module tb_ingress;
         end
       end
       T_DESC_FULL: begin
+        int holds[3] = '{4, 8, 32};
+        hold = holds[$urandom_range(2)];
         for (int c = 0; c < CHANNELS; c++) begin
           gen_on[c]   = 1'b1;
           gen_rate[c] = 50;
           gen_max[c]  = 2;
+          gen_gap[c]  = 10;
         end
       end
       T_FULL_RATE: begin
