@@ -670,7 +670,7 @@ and popped descriptors.
        on a null first beat, scattered TKEEP, hold closes inside a word
        followed by more of the packet, 112 bytes, 56 bytes and a late null
        TLAST, a single top byte, and bytes 5 cycles on either side of the
-       hold time
+       hold time. Nothing fills up, so TREADY must never be low.
    * - 2
      - ``hold_in_word``
      - beats of mostly one to three kept bytes with gaps near a hold time of

@@ -1679,6 +1679,12 @@ module tb_ingress;
       T_CLOSE_RULES: begin
         if (seg_zero_sop < CHANNELS || seg_zero_after < 2 * CHANNELS || seg_hold_in_word < 2 * CHANNELS)
           fail(-1, "close rules not all seen");
+        // one port at a time and an eager reader, so nothing is ever full
+        for (int c = 0; c < CHANNELS; c++) begin
+          if (source[c].stall_cycles != 0) begin
+            fail(c, $sformatf("TREADY low for %0d cycles with nothing full", source[c].stall_cycles));
+          end
+        end
       end
       T_HOLD_IN_WORD: if (seg_hold_in_word < 100) fail(-1, "too few hold closes inside a word");
       T_REGION_FULL: if (stall_region == 0) fail(-1, "no stall with a full region");
