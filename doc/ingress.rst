@@ -1,229 +1,216 @@
 Ingress
 =======
 
-``bl_ingress`` takes the 16 AXI-Stream ingress ports, cuts each channel's byte
-stream into segments and writes them into the channel's region of the segment
-buffer. Each port has a two-entry skid buffer and the state of its open
-segment. Four shared write lanes remove null bytes, move the kept bytes to the
-channel's byte tail and write them into the banks. The lane allocator that
-matches ports to lanes lives in ``bl_segbuf``. The interfaces are specified in
-the microarchitecture page.
+``bl_ingress`` takes the 16 AXI-Stream ingress ports, removes null bytes, cuts
+each channel's byte stream into segments and writes the segment data into the
+channel's region of the segment buffer, one 8-byte word at a time. Each port
+owns a 16-byte compacting buffer, which is also its two-entry skid buffer, a
+compaction network and a few counters. There is no logic shared between the
+ports apart from the hold-timer limit. The write arbiters and the bank write
+selects live in ``bl_segbuf``.
 
 .. list-table::
    :header-rows: 1
 
    * - module
      - contents
-   * - ``bl_ingress_port``
-     - skid buffer, byte tail, open segment, hold timer, operation planner,
-       descriptor pipeline and ``TREADY`` of one port
-   * - ``bl_ingress_lane``
-     - one write lane: port selection, null-byte compaction, rotation and the
-       mapping of the written words onto banks
    * - ``bl_ingress``
-     - the ports and lanes, the merge of the lane writes onto the bank write
-       registers, ``o_busy``
+     - the 16 ports, the hold-timer limit, ``o_busy``
+   * - ``bl_ingress_port``
+     - buffer, fill position, word requests, open segment, hold timer,
+       pending close, segment-done flags and ``TREADY`` of one port
+   * - ``bl_ingress_pack``
+     - the compress-and-rotate network of one port
 
-Pipeline
---------
+Buffer and compaction
+---------------------
 
-A beat accepted in cycle 0 enters a skid entry at the end of that cycle. The
-planner of the port computes the next lane operation from the state the port
-will have after the current cycle, so ``o_wr_req`` and ``o_wr_banks`` for the
-new beat are presented in cycle 1. In the cycle of a grant the lane registers
-the operation's control (port, head entry, whether both entries are taken,
-byte tail and word), and the port updates its tail and segment state at once.
-In the next cycle the lane reads the two skid entries of that port directly.
-They still hold the data, because a freed entry can be refilled no earlier
-than the end of the cycle after the grant. The lane result goes to the bank
-write registers, and the write is presented one cycle later.
+The buffer holds two words, called slots. Word ``k`` of the channel's region
+always uses slot ``k mod 2``, so a slot holds at most one word that is waiting
+to be written. The fill position is the region byte address where the next
+kept byte goes (word with wrap bit, and byte). A beat accepted in cycle ``t``
+is written into the buffer at the end of cycle ``t``:
 
-.. list-table::
+#. The kept bytes of the beat are packed down to bytes 0 upward in three
+   stages. Stage ``s`` moves a byte down by ``2^s`` when bit ``s`` of the
+   number of null bytes below it is set. That number never falls as the byte
+   index rises, so two bytes never meet in a stage.
+#. The packed bytes are rotated up by the byte part of the fill position in
+   three more stages.
+#. Network output ``p`` goes to byte ``p`` of the open word when ``p`` is at
+   or above the fill byte, and to byte ``p`` of the other slot otherwise.
+   Each of the 16 buffer bytes therefore has one source and loads through its
+   own ``bl_clock_gate``, enabled only for the kept bytes of an accepted beat.
+
+A word is ready for writing when it is complete, or when a segment closes
+inside it. Because a segment closes at word granularity, every written word
+holds bytes 0 to ``e`` of the word, and the port keeps ``e`` per slot for the
+write mask.
+
+Word writes
+-----------
+
+A port writes its ready words in region order, one request at a time. The
+request names the word (``o_wr_word``) and its bank, ``(k + c) mod 4`` as a
+one-hot set. A word that becomes ready in the cycle of the beat that completes
+or closes it is requested in that same cycle, so that with a free bank the
+grant arrives in the cycle of the beat, the bank writes the word in the next
+cycle from the slot, and the slot can take new bytes at the end of that next
+cycle. A request stays up until it is granted.
+
+``bl_segbuf`` answers in the same cycle. The slot that holds a port's word for
+bank ``b`` is always slot ``(b - c) mod 2``, so the bank select in
+``bl_segbuf`` reads each port's slot without a per-port multiplexer.
+
+A port raises ``o_wr_urgent`` with its request when the waiting word keeps the
+buffer from taking a full beat, or when the word is the last word of a closed
+segment. The arbiters serve urgent requests first. Without this, 16
+phase-aligned sample sources whose hold-timer closes pad differently can line
+up on one bank, and a round-robin order serves some blocked ports last.
+
+.. list-table:: Interface to ``bl_segbuf``
    :header-rows: 1
 
-   * - cycle
-     - activity
-   * - 0
-     - beat accepted into a skid entry, kept-byte count stored with it
-   * - 1
-     - request and bank set from registers, grant from ``bl_segbuf``, lane
-       control registered, port tail and segment state updated
-   * - 2
-     - lane reads the entries, compacts, rotates and maps the bytes to banks
-   * - 3
-     - ``bank_wr_*`` presented; a descriptor closed by the operation is
-       pushed in the same cycle
-
-A close is decided in the cycle of the operation that causes it, or in a cycle
-of its own for a hold-timer close. The descriptor then passes two pipeline
-registers, so it is pushed together with the last bank write of its segment
-and never before it. With a grant in the first cycle of the request, a
-segment closed by TLAST is pushed three cycles after its last beat was
-accepted.
-
-Lane operation
---------------
-
-An operation takes the head beat of the port, or both skid entries when both
-are valid. It takes the head beat alone when the head beat has TLAST, or when
-its kept bytes bring the byte tail exactly to a word boundary. A head beat
-without kept bytes is merged with the second beat.
-
-A head beat that is alone in the skid buffer and would leave the tail inside a
-word waits for a partner. A partner accepted up to four cycles after it joins
-the operation, and otherwise the beat is requested alone in the fifth cycle
-after its acceptance. Without the wait, sources that present one 4-byte sample
-every 3.26 cycles never have two beats in the skid buffer, and 16 of them need
-one bank write per beat, 4.9 per cycle. The wait does not apply to TLAST
-beats or to beats that align the tail.
-
-The wait is kept when the hold timer of the open segment is about to expire.
-A lone beat written just before the close leaves the tail in mid-word, and
-the beat behind it then aligns the tail and goes alone as well, so the pair
-costs two bank writes instead of one. If the close comes first, the waiting
-beat opens the next segment and its wait is credited to that segment's timer
-(see Segments).
-
-The lane computes each entry's kept-byte count and, for each kept byte, the
-number of kept bytes below it. Each kept byte goes to position
-``(offset + kept bytes below it) mod 8`` of the entry's rotated word, where the
-offset is the byte tail for the head beat and the byte tail plus the head
-beat's count for the second beat. The two rotated words cover byte ranges of
-at most 8 bytes each in a span of up to 24 bytes (three words). For each bank
-the lane picks the span word that falls into it, ``(bank - word - channel)
-mod 4``, and builds the byte mask and data from the two ranges. The lane
-outputs of the four lanes are ORed onto the bank write registers, which is
-correct because the allocator never gives one bank to two lanes.
-
-An operation with no kept bytes does not use a lane. It is executed locally by
-the port without a request and only pops its beats and, with TLAST, closes the
-segment.
+   * - signal
+     - meaning
+   * - ``wr_req[c]``, ``wr_bank[c]``, ``wr_word[c]``
+     - port ``c`` asks for one bank (one-hot) to write region word ``wr_word``
+   * - ``wr_urgent[c]``
+     - the request is served before the requests without it. Once raised it
+       stays up with the request until the grant.
+   * - ``wr_grant[c]``
+     - combinational answer in the same cycle. The word is written in the
+       next cycle from the port's slot.
+   * - ``slot_data[c][s]``, ``slot_end[c][s]``
+     - the buffer of port ``c`` as stored, and the last byte index of the
+       word in each slot. Bank ``b`` only reads slot ``(b - c) mod 2``.
+   * - ``desc_push[c]``, ``desc[c]``
+     - a closed segment of channel ``c``, pushed at most one per cycle into
+       the channel's descriptor queue while an entry is free. Its words may
+       still be unwritten.
+   * - ``desc_done[c]``
+     - the oldest pushed segment of channel ``c`` that was not yet done has
+       all its words written, at the latest in this cycle. At most one per
+       cycle, in push order. It may come in the cycle of the push.
+   * - ``desc_free[c]``
+     - free entries in the descriptor queue (0 to 2), registered
+   * - ``region_head[c]``
+     - the channel's read pointer in words, with a wrap bit
 
 Segments
 --------
 
-Every segment starts on a word boundary. The port holds the byte tail
-(word pointer with wrap bit and byte offset) and the length of the open
-segment, and at every close the tail is rounded up to the next word. The bytes
-of a closed segment are therefore never written again.
+Every segment starts on a word boundary, so a close inside a word moves the
+fill position to the next word. The port holds the length of the open segment,
+whether the packet has had a segment closed already (for sop) and the packet's
+TUSER, taken from its first beat.
 
 .. list-table::
    :header-rows: 1
 
    * - close
      - descriptor
-   * - operation with TLAST, segment below 56 bytes
-     - length, eop
-   * - operation that reaches 56 bytes
-     - length 56. The remaining bytes of the operation open the next segment,
-       which starts at a word boundary because 56 bytes are exactly 7 words.
-   * - operation with TLAST that passes 56 bytes
-     - length 56 in the cycle of the operation, then the remainder with eop in
-       the next cycle. The port makes no other request in that cycle.
-   * - beat without kept bytes with TLAST, segment open
+   * - the open segment reaches 56 bytes
+     - length 56, eop when the beat has TLAST and no bytes are left over. The
+       rest of the beat opens the next segment at the word boundary that
+       follows the 56th byte.
+   * - TLAST below 56 bytes
      - the open segment with eop
-   * - beat without kept bytes with TLAST, no segment open
+   * - TLAST with bytes left over after a close at 56
+     - a second segment of the left-over bytes with eop
+   * - TLAST on a beat without kept bytes, no segment open
      - length 0 with eop, and sop when no segment of the packet was closed
    * - hold timer
      - the open segment without eop
 
-The sop bit of a descriptor is set when no earlier segment of its packet was
-closed. The TUSER of a packet is taken from its first beat when that beat
-leaves the skid buffer and is carried by every descriptor of the packet.
+The hold timer counts from the cycle in which the segment's first byte was
+accepted. A segment holds the bytes accepted in that cycle and the following
+``HOLD_CYCLES - 1`` cycles, and the hold close is made at the end of the last
+of those cycles together with any beat of that cycle. A close at 56 bytes in
+that cycle takes the place of the hold close, and the left-over bytes start a
+new timer.
 
-The hold timer starts in the cycle after the grant of the operation that
-carries the segment's first byte. When that byte is in the head beat, the
-timer is credited with the cycles the beat waited at the head, up to five.
-A hold-timer close leaves the head beat in place and does not clear that
-count, so a beat that waited across the close of the previous segment keeps
-its credit. The segment is closed as a local action when the timer reaches
-``HOLD_CYCLES - 1``, so the descriptor is pushed no earlier than
-``HOLD_CYCLES + 1`` cycles after the first byte was accepted. A first byte
-that waited longer than the credit, behind another beat or for the allocator,
-makes the close later by the excess. While the timer has expired the port requests no
-further operation until the close has been made.
+A close is pushed into the descriptor queue at once when an entry is free.
+Otherwise, and for the second close of a beat, it becomes the port's pending
+close, which is pushed first as soon as an entry is free. Its bytes are
+already in place, so the port keeps accepting beats into the next segment
+while the close is pending. A zero-length segment shares the last word of the
+segment before it, so it waits as the pending close until that segment is
+done.
+
+The segment-done report needs one flag per slot. When a pushed segment still
+has unwritten words, the flag of the slot that holds its last word is set, and
+``desc_done`` is raised in the cycle in which that word is written. A segment
+whose words were all granted in earlier cycles is pushed together with
+``desc_done``. A descriptor is therefore shown to the scheduler no earlier
+than the cycle after its last word was written.
 
 Flow control
 ------------
 
-A close needs a free descriptor entry. ``desc_free`` is registered in
-``bl_segbuf`` and does not show a push until the next cycle, so each port
-counts the closes it has decided but whose push ``desc_free`` does not yet
-reflect. The planner allows an operation whose closes fit into
-``desc_free`` minus that count minus the close of the current cycle, and an
-operation that closes nothing needs no entry. A close that does not fit is
-deferred, and the bytes behind it wait in the skid buffer. The descriptor loop
-(decision, two pipeline registers, ``desc_free`` update) limits one channel to
-about two closes in five cycles when its segments are very short.
+``o_s_axis_tready`` is registered and is low while ``i_rst_n`` is low. It is
+high in the next cycle when all of the following hold after the current
+cycle, counting a word granted in the current cycle as written:
 
-An operation is requested only when the words it writes, counted from
-``region_head``, stay within the channel's 32 words. ``region_head`` only
-advances, so the value seen one cycle early is safe.
+* the buffer can take 8 bytes at the fill position. With the fill on a word
+  boundary at most one word may be waiting, otherwise none.
+* the region has room for the words the fill position and 8 more bytes
+  reach, counted from ``region_head``
+* any close that the next beat can cause can be placed. Without a pending
+  close this needs a free descriptor entry only when the open segment has
+  48 bytes or more, because only then can a beat close two segments. With a
+  pending close it needs a free entry, an open segment below 48 bytes and a
+  pending close of nonzero length.
 
-``o_s_axis_tready`` is registered and is forced low while ``i_rst_n`` is low.
-It is high in the next cycle when, after the current cycle, the skid buffer
-has a free entry and the bytes held in the skid buffer plus one further full
-beat fit into the region from the current tail. Both conditions are computed
-from the port's next state and the current ``region_head``, so a beat that is
-accepted always has an entry. A full descriptor queue does not lower
-``TREADY`` directly. It defers the next close, the beats behind the close wait
-in the skid buffer, and ``TREADY`` drops when both entries are taken.
+A beat is accepted only when ``TREADY`` was high, so every accepted beat has
+buffer, region and descriptor room. A close on the hold timer that finds
+neither a free entry nor a free pending close is deferred, and since
+``TREADY`` is then low, no bytes join the segment meanwhile.
 
-Note that a port whose skid buffer fills (two beats waiting for a grant or for
-a partner) drops ``TREADY`` for at least one cycle even when the region has
-room, because the lane reads both entries in the cycle after the grant. A
-paced source is not stalled by this as long as the grant comes at least one
-cycle before its next beat. With 16 phase-aligned sources of one 4-byte sample
-every 3.26 cycles this does not hold for every port. All 16 ports request
-their pair in the same cycle, four of them on each bank, and with a gap of
-three cycles between samples only two of the four can be granted in time. The
-others drop ``TREADY`` for one to two cycles when their next sample arrives.
-Removing these stalls needs a third skid entry per port, which does not fit
-the area budget.
+A port sustains one beat per cycle while its bank grants arrive in the cycle
+of the request. It then stalls only for a full region or a full descriptor
+queue with a close waiting.
 
-``o_busy`` is high while any skid entry, open segment, pending eop close,
-descriptor in the pipeline, lane operation or bank write exists.
+``o_busy`` is high while any port has a waiting word, a write in flight, an
+open segment, a pending close or an unreported segment end.
 
 Timing
 ------
 
-The longest path runs from the allocator grant in ``bl_segbuf`` through the
-choice between the executed and the idle next state of a port and the planner
-(two small additions for the byte count and span, the bank rotation and the
-region comparison) to the request registers. Should it fail at 400 MHz, the
-planner can be evaluated on both next states in parallel and the grant used
-only as the final select, at about 200 cells per port. The lane stage holds a
-16-input AND-OR port selection, a 3-bit prefix count, the one-hot rotation
-and a four-lane OR. Neither path has been through static timing analysis.
+The longest path starts at the ingress port: TKEEP through the kept-byte
+count and the fill addition to the word-ready test, the early request, the
+arbiter in ``bl_segbuf`` and back through the grant to the waiting counter and
+the ``TREADY`` register. The compaction network is six 2:1 stages from the
+input port to the buffer bytes, and each byte's clock-gate enable is a
+comparison of the kept-byte count with the byte position. The bank select in
+``bl_segbuf`` starts at the registered grant. None of these paths has been
+through static timing analysis. The hold-timer comparison, the region check
+and the descriptor checks run from registers.
 
 Area
 ----
 
-The storage per port is two skid entries of 82 bits (data, TKEEP, TLAST,
-TUSER and kept-byte count), each behind its own ``bl_clock_gate``. The
-segment state, plan and descriptor pipeline add 79 flops per port. The lanes
-hold only 15 flops each because they read the skid entries in place.
-
-.. list-table:: Generic Yosys synthesis mapped by abc to ASAP7 RVT cells, full build
+.. list-table:: Generic Yosys cells (``make cells``), full build
    :header-rows: 1
 
    * - part
      - cells
      - flops
-   * - ``bl_ingress_port``, one instance
-     - 822
-     - 243
-   * - ``bl_ingress_lane``, one instance
-     - 3,423
-     - 15
    * - ``bl_ingress`` in all
-     - 27,041
-     - 4,268
+     - 17,071
+     - 3,008
+   * - buffer bytes and their clock gates, per port
+     - 144
+     - 128
+   * - compress-and-rotate network, per port
+     - about 360
+     - 0
+   * - counters, segment state, pending close and ``TREADY``, per port
+     - about 560
+     - 60
 
-The result is far above the 11,500 cells in the budget. By estimate, in each lane the
-16-input selection of the two skid entries (144 bits) costs about 1,500 cells
-and the compaction, rotation and bank mapping about 1,900. In each port the
-planner, next-state logic and ``TREADY`` computation cost about 580 cells.
+The network and the buffer are the parts the plan fixes. The rest is one
+port's bookkeeping, of which the pending close takes 12 flops.
 
 Assertions
 ----------
@@ -234,17 +221,19 @@ Assertions
    * - module
      - assertion
    * - ``bl_ingress``
-     - ``TREADY`` low in reset, a grant only for a request, no bank written by
-       two lanes, no bank granted to two ports, each lane writes exactly the
-       banks its port requested
+     - a grant only for a request, one bank per request
    * - ``bl_ingress_port``
-     - acceptance only into a free entry, a planned request and a local
-       action never together, an operation only on valid entries, the write
-       stays inside the region, the tail never more than 32 words ahead of
-       ``region_head``, no push with ``desc_free`` at zero, closes in flight
-       at most two, pushed lengths at most 56 and zero only with eop, the tail
-       on a word boundary when no segment is open, the segment length and
-       byte tail agree, an eop close pending alone
-   * - ``bl_ingress_lane``
-     - one port per lane, the byte span within three words, the two beats'
-       byte ranges disjoint
+     - at most two words waiting and the waiting count equal to the fill word
+       minus the next word, a beat in mid-word only with no word waiting, the
+       region never overfilled, a push only with a free entry, every close of
+       an accepted beat placed, a second close always pushed first, segment
+       length and fill byte agree, open segment below 56 bytes, at most one
+       done report per cycle, pushed lengths at most 56 and zero only with eop
+
+Verification
+------------
+
+The unit testbench ``tb_ingress`` drives ``bl_ingress`` with ``bl_segbuf``
+through the wiring harness ``bl_ingress_pair``. It was written from the
+specification by a verifier who has not read this RTL, and it runs on every
+``make unit``. The top-level tests exercise the unit in every stream test.

@@ -10,60 +10,48 @@ module bl_ingress_pack (
   localparam int unsigned BYTES = AXIS_KEEP_WIDTH;
   localparam int unsigned STAGES = $clog2(BYTES);
 
-  // null bytes below each byte
-  logic [BYTES-1:0][STAGES-1:0] nulls_below;
+  // destination of each kept byte: the offset plus the kept bytes below it
+  logic [BYTES-1:0][STAGES-1:0] target;
 
   always_comb begin
-    logic [STAGES-1:0] count;
-    count = '0;
+    logic [STAGES-1:0] position;
+    position = i_offset;
     for (int i = 0; i < BYTES; i++) begin
-      nulls_below[i] = count;
-      count = count + STAGES'(!i_keep[i]);
+      target[i] = position;
+      position  = position + STAGES'(i_keep[i]);
     end
   end
 
-  // compress: stage s moves a byte down by 2^s when bit s of its distance is
-  // set. Distances rise with the byte index, so two bytes never meet.
-  logic [STAGES:0][BYTES-1:0][7:0] packed_data;
-  logic [STAGES-1:0][BYTES-1:0] packed_valid;
-  logic [STAGES-1:0][BYTES-1:0][STAGES-1:0] packed_shift;
+  // inverse butterfly: stage s exchanges bytes whose positions differ in bit
+  // s only, and sets that bit of each kept byte's position to the bit of its
+  // destination. Later stages keep the bit, so the routing is forced, and for
+  // packed and rotated destinations no two bytes ever want one position.
+  logic [STAGES:0][BYTES-1:0][7:0] stage_data;
+  logic [STAGES-1:0][BYTES-1:0] stage_valid;
+  logic [STAGES-1:0][BYTES-1:0][STAGES-1:0] stage_target;
 
-  assign packed_data[0]  = i_data;
-  assign packed_valid[0] = i_keep;
-  assign packed_shift[0] = nulls_below;
+  assign stage_data[0]   = i_data;
+  assign stage_valid[0]  = i_keep;
+  assign stage_target[0] = target;
 
-  for (genvar s = 0; s < STAGES; s++) begin : g_compress
-    for (genvar p = 0; p < BYTES; p++) begin : g_byte
-      if (p + (1 << s) < BYTES) begin : g_upper
-        logic move_in;
+  for (genvar s = 0; s < STAGES; s++) begin : g_stage
+    for (genvar q = 0; q < BYTES; q++) begin : g_byte
+      localparam int unsigned PARTNER = q ^ (1 << s);
+      localparam logic HALF = 1'((q >> s) & 1);
 
-        assign move_in = packed_valid[s][p+(1<<s)] && packed_shift[s][p+(1<<s)][s];
-        assign packed_data[s+1][p] = move_in ? packed_data[s][p+(1<<s)] : packed_data[s][p];
-        if (s + 1 < STAGES) begin : g_tag
-          assign packed_shift[s+1][p] = move_in ? packed_shift[s][p+(1<<s)] : packed_shift[s][p];
-          assign packed_valid[s+1][p] = move_in || (packed_valid[s][p] && !packed_shift[s][p][s]);
-        end
-      end else begin : g_top
-        assign packed_data[s+1][p] = packed_data[s][p];
-        if (s + 1 < STAGES) begin : g_tag
-          assign packed_shift[s+1][p] = packed_shift[s][p];
-          assign packed_valid[s+1][p] = packed_valid[s][p] && !packed_shift[s][p][s];
-        end
+      logic take;
+
+      assign take = stage_valid[s][PARTNER] && stage_target[s][PARTNER][s] == HALF;
+      assign stage_data[s+1][q] = take ? stage_data[s][PARTNER] : stage_data[s][q];
+
+      if (s + 1 < STAGES) begin : g_tag
+        assign stage_valid[s+1][q] = take
+            || (stage_valid[s][q] && stage_target[s][q][s] == HALF);
+        assign stage_target[s+1][q] = take ? stage_target[s][PARTNER] : stage_target[s][q];
       end
     end
   end
 
-  // rotate up by the fill offset
-  logic [STAGES:0][BYTES-1:0][7:0] rotated;
-
-  assign rotated[0] = packed_data[STAGES];
-
-  for (genvar s = 0; s < STAGES; s++) begin : g_rotate
-    for (genvar p = 0; p < BYTES; p++) begin : g_byte
-      assign rotated[s+1][p] = i_offset[s] ? rotated[s][(p+BYTES-(1<<s))%BYTES] : rotated[s][p];
-    end
-  end
-
-  assign o_data = rotated[STAGES];
+  assign o_data = stage_data[STAGES];
 
 endmodule
