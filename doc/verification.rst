@@ -670,7 +670,9 @@ and popped descriptors.
        on a null first beat, scattered TKEEP, hold closes inside a word
        followed by more of the packet, 112 bytes, 56 bytes and a late null
        TLAST, a single top byte, and bytes 5 cycles on either side of the
-       hold time. Nothing fills up, so TREADY must never be low.
+       hold time. Then one channel sends each of the 256 TKEEP patterns as a
+       TLAST beat behind 0 to 7 bytes, so every pattern meets every fill
+       byte. Nothing fills up, so TREADY must never be low.
    * - 2
      - ``hold_in_word``
      - beats of mostly one to three kept bytes with gaps near a hold time of

@@ -1111,6 +1111,23 @@ module tb_ingress;
     return due + 1 + gap;
   endfunction
 
+  // every TKEEP pattern at every fill byte of a word
+  function automatic int plan_keep_sweep(int c, int due);
+    for (int fill = 0; fill < 8; fill++) begin
+      for (int pattern = 0; pattern < 256; pattern++) begin
+        logic [7:0] keep = 8'(pattern);
+        if (fill != 0) begin
+          plan_beat(c, 8'((1 << fill) - 1), 1'b0, 4'($urandom), due);
+          due++;
+        end
+        plan_beat(c, keep, 1'b1, 4'($urandom), due);
+        due += 2;
+        expect_segment(c, fill + popcount8(keep), 1, 1);
+      end
+    end
+    return due;
+  endfunction
+
   // channel c holds waiting descriptors, then one beat closes two segments
   function automatic int plan_two_closes(int c, int due, int waiting, int open, int unblock,
                                          logic [7:0] keep = 8'hFF);
@@ -1161,7 +1178,7 @@ module tb_ingress;
         directed  = 1'b1;
         close_lat = CLOSE_LIGHT;
         for (int c = 0; c < CHANNELS; c++) due = plan_close_rules(c, due);
-        plan_end = due;
+        plan_end = plan_keep_sweep(seed % CHANNELS, due);
       end
       T_HOLD_IN_WORD: begin
         hold = ($urandom_range(1) == 0) ? 8 : 16;
