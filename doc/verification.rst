@@ -733,3 +733,46 @@ follows.
   one port alone and measures the 16-port case.
 - No sustained backpressure means at most 2 samples due at a port and TREADY
   low for at most 8 consecutive cycles, as in the top-level tests.
+
+``make unit-ingress`` builds the testbench and runs every seed in
+``dv/unit/ingress/seeds``. Each run prints ``RESULT`` lines with the
+throughput it measured and the count of every close kind it saw. The runs and
+figures below were taken on the reworked ingress with per-port compacting
+buffers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - run
+     - result
+   * - ``make unit-ingress``, seeds 1 to 30, 40, 50 and 60
+     - pass
+   * - seeds 5000 to 5399 by hand, 40 of each scenario
+     - pass
+   * - six faults put on the harness ports in a copy of the testbench (eop
+       dropped from 4-byte segments, a read data bit flipped, TUSER changed,
+       ``o_rd_idle`` stuck high, hold time driven 3 cycles long and 3 cycles
+       short) and two in the testbench's own driving (a beat changed while
+       stalled, a descriptor changed while valid)
+     - each caught on at least one of seeds 1, 2, 4, 8 and 10, the last two
+       by the concurrent assertions
+
+.. list-table:: Throughput measured by the ``full_rate``, ``sparse``, ``sparse_random`` and ``region_full`` scenarios
+   :header-rows: 1
+
+   * - case
+     - result
+   * - one port alone at a beat per cycle, every port
+     - 8.00 bytes per cycle, TREADY never low
+   * - ports 0 to 2 together at a beat per cycle
+     - 24.00 bytes per cycle, TREADY never low
+   * - all 16 ports at a beat per cycle
+     - 30.1 to 30.2 bytes per cycle in all, 0.23 beats per cycle per port
+   * - 16 phase-aligned sparse sources
+     - 19.66 bytes per cycle, at most 1 sample due, TREADY low for at most
+       2 cycles in a row
+   * - 16 sparse sources at random periods and phases
+     - 18.4 to 19.0 bytes per cycle, at most 2 samples due, TREADY low for at
+       most 4 cycles in a row
+   * - ports 0 to 3 in the 100 cycles after their reads resume
+     - 17.4 to 19.6 bytes per cycle together
