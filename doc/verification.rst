@@ -608,10 +608,10 @@ rules below.
   and its region has had room for the open segment for the close latency,
   the open segment must be visible by the earliest of: TLAST plus the close
   latency, the 56th byte plus the close latency, or the first byte plus the
-  hold time plus the close latency. The close latency is 4 cycles (the plan's
-  budget from acceptance to a visible descriptor) in the scenarios with one
-  active port and 36 cycles otherwise, which lets each of the two words a
-  port can hold wait for its bank behind the 15 other ports.
+  hold time plus the close latency. The close latency is 4 cycles in the
+  scenarios with one active port, which is the part of the 80-cycle latency
+  target given to ingress, and 36 cycles otherwise, which lets each of the
+  two words a port can hold wait for its bank behind the 15 other ports.
 * A zero-length segment has eop and answers a null TLAST beat that found no
   open segment, either because nothing of the packet had been accepted or
   because the previous segment had closed at 56 bytes or by the hold timer.
@@ -676,8 +676,8 @@ and popped descriptors.
    * - 2
      - ``hold_in_word``
      - beats of mostly one to three kept bytes with gaps near a hold time of
-       8 or 16 cycles on all ports, so most hold closes fall inside a word and the
-       packet continues. At least 100 such closes.
+       8 or 16 cycles on all ports, so most hold closes fall inside a word
+       and the packet continues. At least 100 such closes.
    * - 3
      - ``region_full``
      - ports 0 to 3 at a full beat per cycle are not read for 500 cycles,
