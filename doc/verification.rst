@@ -713,8 +713,11 @@ and popped descriptors.
        waiting and its pops held back, 52 open bytes and an 8-byte TLAST
        beat, which must give 56 bytes and then 4 bytes with eop. Then with
        the queue full, with 50 open bytes, on all 16 channels in the same
-       cycle, and with 49 to 55 open bytes and one or two waiting on every
-       channel. At least 18 beats must close two segments.
+       cycle, and with 49 to 55 open bytes, a scattered TLAST beat and one
+       or two waiting on every channel. At least 18 beats must close two
+       segments. Last, every channel meets a null TLAST beat from 4 cycles
+       before to 4 cycles after its hold close, with none to two descriptors
+       waiting.
    * - 9
      - ``sparse_random``
      - sparse sources at random periods of 3 to 4 cycles and phases, hold

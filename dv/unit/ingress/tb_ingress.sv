@@ -1128,6 +1128,16 @@ module tb_ingress;
     return due;
   endfunction
 
+  // a null TLAST beat a few cycles either side of the hold close, with waiting descriptors
+  function automatic void plan_hold_edge(int c, int due, int waiting, int delta, int unblock);
+    for (int i = 0; i < waiting; i++) due = plan_bytes(c, 8, 1'b1, 4'($urandom), due);
+    due += 4;
+    void'(plan_bytes(c, $urandom_range(8, 1), 1'b0, 4'($urandom), due));
+    plan_beat(c, 8'h00, 1'b1, 4'($urandom), due + hold + delta);
+    void'(plan_bytes(c, 10, 1'b1, 4'($urandom), due + hold + delta + 1));
+    pop_block_until[c] = unblock;
+  endfunction
+
   // channel c holds waiting descriptors, then one beat closes two segments
   function automatic int plan_two_closes(int c, int due, int waiting, int open, int unblock,
                                          logic [7:0] keep = 8'hFF);
@@ -1483,7 +1493,12 @@ module tb_ingress;
             ));
           end
         end
-        if (cycle == 1500) start_draining();
+        if (cycle == 1500) begin
+          for (int c = 0; c < CHANNELS; c++) begin
+            plan_hold_edge(c, 1510 + 4 * c, c % 3, (c % 9) - 4, 1600 + $urandom_range(40));
+          end
+        end
+        if (cycle == 1700) start_draining();
       end
       default: ;
     endcase
