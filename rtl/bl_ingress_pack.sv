@@ -2,7 +2,8 @@ module bl_ingress_pack (
   input  logic [bl_pkg::AXIS_KEEP_WIDTH-1:0][7:0] i_data,
   input  logic [bl_pkg::AXIS_KEEP_WIDTH-1:0]      i_keep,
   input  logic [                           2:0] i_offset,
-  output logic [bl_pkg::AXIS_KEEP_WIDTH-1:0][7:0] o_data
+  output logic [bl_pkg::AXIS_KEEP_WIDTH-1:0][7:0] o_data,
+  output logic [bl_pkg::AXIS_KEEP_WIDTH-1:0]      o_valid
 );
 
   import bl_pkg::*;
@@ -27,7 +28,7 @@ module bl_ingress_pack (
   // destination. Later stages keep the bit, so the routing is forced, and for
   // packed and rotated destinations no two bytes ever want one position.
   logic [STAGES:0][BYTES-1:0][7:0] stage_data;
-  logic [STAGES-1:0][BYTES-1:0] stage_valid;
+  logic [STAGES:0][BYTES-1:0] stage_valid;
   logic [STAGES-1:0][BYTES-1:0][STAGES-1:0] stage_target;
 
   assign stage_data[0]   = i_data;
@@ -43,15 +44,15 @@ module bl_ingress_pack (
 
       assign take = stage_valid[s][PARTNER] && stage_target[s][PARTNER][s] == HALF;
       assign stage_data[s+1][q] = take ? stage_data[s][PARTNER] : stage_data[s][q];
+      assign stage_valid[s+1][q] = take || (stage_valid[s][q] && stage_target[s][q][s] == HALF);
 
       if (s + 1 < STAGES) begin : g_tag
-        assign stage_valid[s+1][q] = take
-            || (stage_valid[s][q] && stage_target[s][q][s] == HALF);
         assign stage_target[s+1][q] = take ? stage_target[s][PARTNER] : stage_target[s][q];
       end
     end
   end
 
-  assign o_data = stage_data[STAGES];
+  assign o_data  = stage_data[STAGES];
+  assign o_valid = stage_valid[STAGES];
 
 endmodule

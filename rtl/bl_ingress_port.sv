@@ -44,7 +44,7 @@ module bl_ingress_port #(
   localparam int unsigned BANK_WIDTH = $clog2(SEGBUF_BANKS);
   localparam logic [BANK_WIDTH-1:0] BANK_BASE = BANK_WIDTH'(CHANNEL % SEGBUF_BANKS);
   localparam logic [TOTAL_WIDTH-1:0] SEG_FULL = TOTAL_WIDTH'(SEG_MAX_BYTES);
-  localparam logic [PTR_WIDTH:0] REGION_LIMIT = (PTR_WIDTH + 1)'(SEGBUF_REGION_WORDS);
+  localparam logic [PTR_WIDTH-1:0] REGION_LIMIT = PTR_WIDTH'(SEGBUF_REGION_WORDS);
   localparam logic [BYTE_WIDTH-1:0] WORD_END = BYTE_WIDTH'(BYTES - 1);
   localparam int unsigned WAIT_WIDTH = $clog2(INGRESS_SLOTS + 1);
 
@@ -100,7 +100,6 @@ module bl_ingress_port #(
 
   // compaction into the buffer; each byte loads from one network position
   logic [BYTES-1:0][7:0] packed_bytes;
-  logic [BYTES-1:0] kept;
   logic [BYTES-1:0] position_load;
   logic [BYTES-1:0] open_position;
 
@@ -108,16 +107,10 @@ module bl_ingress_port #(
     .i_data  (i_tdata),
     .i_keep  (i_tkeep),
     .i_offset(tail_byte),
-    .o_data  (packed_bytes)
+    .o_data  (packed_bytes),
+    .o_valid (position_load)
   );
 
-  always_comb begin
-    for (int j = 0; j < BYTES; j++) begin
-      kept[j] = count > COUNT_WIDTH'(j);
-    end
-  end
-
-  assign position_load = (kept << tail_byte) | (kept >> (BYTE_WIDTH'(BYTES - 1) - tail_byte) >> 1);
   assign open_position = {BYTES{1'b1}} << tail_byte;
 
   for (genvar s = 0; s < INGRESS_SLOTS; s++) begin : g_slot
@@ -127,7 +120,7 @@ module bl_ingress_port #(
       logic [7:0] byte_r;
 
       // positions at or above the fill offset belong to the open word
-      assign byte_load = position_load[p] && (open_position[p] == (tail_word[0] == 1'(s)));
+      assign byte_load = accept && position_load[p] && (open_position[p] == (tail_word[0] == 1'(s)));
 
       bl_clock_gate u_gate (
         .i_clk    (i_clk),
@@ -346,7 +339,7 @@ module bl_ingress_port #(
     logic desc_ok;
 
     slots_ok   = span_two ? waiting_nxt == '0 : waiting_nxt <= WAIT_WIDTH'(1);
-    region_ok  = ({1'b0, used_nxt} + (PTR_WIDTH + 1)'(span_two) + 1'b1) <= REGION_LIMIT;
+    region_ok  = used_nxt < REGION_LIMIT - PTR_WIDTH'(span_two);
     entry_ok   = i_desc_free == 2'd2 || (i_desc_free == 2'd1 && !push);
     two_closes = seg_len_nxt >= SEG_LEN_WIDTH'(SEG_MAX_BYTES - BYTES);
     if (pend_nxt) begin

@@ -107,15 +107,19 @@ module bl_segbuf #(
     end
   end
 
+  // only the enables need a reset; the select and row are don't-care without one
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      select_r <= '0;
+      bank_wr_en <= '0;
     end else begin
-      select_r <= bank_grant;
+      for (int b = 0; b < SEGBUF_BANKS; b++) begin
+        bank_wr_en[b] <= |bank_grant[b];
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
+    select_r     <= bank_grant;
     bank_wr_addr <= addr_nxt;
   end
 
@@ -125,7 +129,6 @@ module bl_segbuf #(
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
       logic [BYTE_WIDTH-1:0] last;
 
-      bank_wr_en[b]   = |select_r[b];
       bank_wr_data[b] = '0;
       last            = '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
@@ -267,7 +270,7 @@ module bl_segbuf #(
 
   for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_bank_checks
     a_one_writer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(select_r[b]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_wr_en[b] |-> $onehot(select_r[b]))
     else $error("segbuf: bank %0d selects %b", b, select_r[b]);
 
     a_write_bank :
