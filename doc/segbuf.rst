@@ -2,10 +2,11 @@ Segment buffer
 ==============
 
 ``bl_segbuf`` holds the transmit data of every stream channel between
-``bl_ingress`` and ``bl_flit_tx``. It contains four RAM banks, a descriptor
-queue per channel, the write allocator that shares the banks among the ingress
-ports, and the read window with its allocator. The interfaces are specified in
-the microarchitecture page. This page describes what happens inside.
+``bl_ingress`` and ``bl_flit_tx``. It contains four RAM banks, a write arbiter
+and a one-hot word select per bank, a descriptor queue per channel, and the
+read window with its allocator. The ingress side of the interface is
+described on the ingress page, and the scheduler and transmitter sides on the
+microarchitecture page.
 
 .. list-table::
    :header-rows: 1
@@ -13,10 +14,10 @@ the microarchitecture page. This page describes what happens inside.
    * - module
      - contents
    * - ``bl_segbuf``
-     - the four banks, one descriptor queue per channel, the read-write
-       hazard assertions
-   * - ``bl_segbuf_wr_alloc``
-     - ingress port to bank and lane allocation
+     - the four banks, the bank write selects, one descriptor queue per
+       channel with its shown count, the read-write hazard assertions
+   * - ``bl_segbuf_wr_arb``
+     - the round-robin write arbiter of one bank
    * - ``bl_segbuf_rd_alloc``
      - read window of four entries, bank allocation, region heads, read tags
    * - ``bl_segbuf_desc_queue``
@@ -26,17 +27,17 @@ Banks and layout
 ----------------
 
 The buffer is 4 KiB in four banks of 128 words of 64 bits. Each bank is a
-``bl_ram_1r1w`` with a bit write mask, which the unit expands from the byte
-mask that ``bl_ingress`` supplies. Each channel owns a circular region of 32
+``bl_ram_1r1w`` with a bit write mask, which the unit builds from the last
+byte index of the written word. Each channel owns a circular region of 32
 words. Word ``k`` of channel ``c`` is placed in bank ``(k + c) mod 4`` at row
 ``c * 8 + k / 4``.
 
 Every segment starts on a word boundary and a segment of ``L`` bytes uses
 ``ceil(L / 8)`` words. Two words of one row lie in different banks, so a bank
 sees a read and a write of one row only when both touch the same word. A read
-only touches words from ``region_head`` up to the end of the last closed
-segment, and ingress only writes words beyond that point, so the collision
-cannot occur. The assertions ``a_read_in_use`` and ``a_write_free`` check both
+only touches words from ``region_head`` up to the end of the last segment
+shown to the scheduler, and ingress only writes words beyond that point, so
+the collision cannot occur. The assertions ``a_read_in_use`` and ``a_write_free`` check both
 halves of this argument on every bank and every cycle.
 
 Descriptor queues
@@ -53,41 +54,38 @@ of a channel starts at word 0, and each pushed descriptor advances the channel
 tail by ``ceil(L / 8)`` words (a zero-length segment does not move it).
 ``desc_free`` is ``2`` minus the entry count, taken from registers.
 
-Write allocator
----------------
+Ingress pushes a descriptor when the segment closes, which can be before its
+last word is written, and reports each segment done in push order with
+``desc_done``. ``bl_segbuf`` counts the done entries per channel and raises
+``desc_valid`` only while that count is nonzero, so the scheduler never sees
+a segment whose data is still on its way. The count rises by one for each
+``desc_done`` and falls by one for each ``desc_pop``, and a segment reported
+done in cycle ``t`` is shown from cycle ``t + 1``.
 
-Each requesting port asks for a set of one to three banks. The allocator
-visits the ports in a rotating order that starts at the priority pointer and
-grants a port when none of its banks has been taken by a port granted earlier
-in that order. A port that cannot be served leaves its banks to the ports
-behind it. The pointer is port 0 after reset and advances by one port every
+Bank writes
+-----------
+
+Each ingress port asks for at most one bank at a time, for the next word of
+its region. Each bank has its own arbiter over the 16 ports. The arbiter
+serves urgent requests first, and within the urgent or the plain requests the
+first port after the last one it granted. After reset the order starts at
+port 0. The grant is combinational and goes back to the port in the same
 cycle.
 
-The order is built without a serial chain over the ports. The requests and
-bank sets are rotated by the pointer in a logarithmic shifter, so the pointer
-port comes first, and the rotated ports are split into groups of four. For
-every group and each of the 16 possible sets of banks taken ahead of it, the
-grants of the group and the set it passes on are computed in parallel. Inside
-a group a port is granted when it requests, its set misses the incoming taken
-set, and it shares no bank with a port granted before it in the group. The
-first group starts with no bank taken, and each later group picks its grants
-and outgoing set with a 16-way select on the set passed on by the group ahead
-of it. The grants are then rotated back to port order. With fewer than 16
-ports the last group is padded with ports that never request.
+In the cycle after the grant the bank writes the word. The granted ports of
+each bank are registered one-hot, and the bank's data and last byte index are
+selected from the ports' buffers by an AND-OR over that one-hot value. Word
+``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and in slot ``k mod 2`` of
+the port's buffer, so bank ``b`` only ever reads slot ``(b - c) mod 2`` of
+port ``c`` and needs no further selection. The row, ``c * 8 + k / 4``, is
+formed from the grant and the requested word and registered beside it.
 
-The longest path runs from the ``bl_ingress`` request registers through the
-shifter, the first group, three 16-way selects and the reverse shifter, and
-ends at registers in ``bl_ingress``. The result is exactly that of visiting
-the ports one at a time in the rotated order.
-
-Granted ports hold disjoint bank sets, so no bank is granted twice, and at
-most four ports are granted. The lane of a port is the lowest bank of its set,
-which two granted ports can never share. The lane depends only on the bank
-set, not on the grant.
-
-A port that keeps its request asserted is granted within ``NUM_CHANNELS``
-cycles (16 in the full build). In the cycle in which the pointer reaches that
-port it comes first in the order and finds every bank free.
+A port whose request is urgent waits fewer than 16 cycles, because an urgent
+request stays up until it is granted and the urgent requests are served in
+round-robin order. A plain request can wait longer while other ports are
+urgent. Ingress raises urgency for every word that blocks a beat or ends a
+closed segment, so a plain request becomes urgent by the hold-timer close of
+its segment at the latest.
 
 Read window and allocator
 -------------------------
@@ -153,9 +151,10 @@ Assertions
 
    * - module
      - assertion
-   * - ``bl_segbuf_wr_alloc``
-     - a request names one to three banks, grant only with a request, no bank
-       twice, no lane twice, grant within ``NUM_CHANNELS`` cycles
+   * - ``bl_segbuf_wr_arb``
+     - at most one grant, a grant only for a request, some grant whenever a
+       port requests, an urgent request kept until its grant, and an urgent
+       request granted within 16 cycles
    * - ``bl_segbuf_rd_alloc``
      - push only when ready, length 1 to 56, channel in range, no bank twice,
        banks only of the next words up to the last, taken in word order
@@ -165,23 +164,31 @@ Assertions
    * - ``bl_segbuf_desc_queue``
      - no overflow, no underflow, length at most 56
    * - ``bl_segbuf``
-     - region never overfilled, reads inside and writes outside the closed
-       words, no read and write of one row, at most one pop per cycle
+     - a write only with a one-hot select, a grant only for a request, region
+       never overfilled, shown count at most the queue count, a pop only of a
+       shown descriptor, reads inside and writes outside the shown words, no
+       read and write of one row, at most one pop per cycle
 
 Verification
 ------------
 
 The unit testbench ``tb_segbuf_alloc`` drives ``bl_segbuf`` at 16 channels as
-ingress, scheduler and transmitter at once, with random segment lengths
-(zero-length segments included), lane operations of 1 to 16 bytes at any byte
-offset, random masks, random pops, one discard in eight reads and random
-backpressure. Its first 40 segments per channel run in lockstep, with equal
-tail pointers on all 16 channels. A reset is applied in the middle of traffic
-and the run continues. Its checks are written from the rules on this page, not
-from the RTL:
+ingress, scheduler and transmitter at once. As ingress it opens segments of
+random length (zero-length segments included), pushes each descriptor at a
+random time after the segment opens, often before its words are written,
+loads the words into the two slots of each port, asks for one word at a time
+with random delays and random urgency (kept until the grant, and forced after
+eight cycles), and reports segments done in order at random times after
+their last word was written. Its first 40 segments per channel run in
+lockstep, with equal tails on all 16 channels. A reset is applied in the
+middle of traffic and the run continues. Its checks are written from the
+rules on this page, not from the RTL:
 
-* no bank or lane granted twice, and every write request granted within 16
-  cycles
+* every grant equal to that of a round-robin model of each bank with urgent
+  requests first, no two ports granted one bank, and every urgent request
+  granted within 16 cycles
+* ``desc_valid`` equal to the model's count of done and unpopped segments in
+  every cycle
 * every descriptor with its length, flags and start word, in order
 * every read word returned once, in order per channel, from the right bank,
   with the right index, byte count and data (the words of one cycle are
@@ -189,7 +196,7 @@ from the RTL:
 * every next word of a channel returned within four cycles plus the read
   latency of becoming due
 * cycles in which one tag returns two, three and four words, each seen at
-  least once
+  least once, and cycles with four or more write requests
 * region heads that move only by the words read or discarded, and equal to
   the tails once traffic drains
 
@@ -217,27 +224,29 @@ left ungranted for a fourth cycle (a wait counter per entry). The engine is
    * - run
      - result
    * - ``make unit-segbuf_alloc``, seeds 1 to 5
-     - pass, longest write wait 15 cycles, longest read wait 4 cycles
+     - pass, longest write wait 11 to 15 cycles (any request, urgent or
+       not), longest read wait 4 cycles
    * - saturated read bandwidth, printed by ``make unit-segbuf_alloc``
-     - 29.5 to 29.7 bytes per cycle over seeds 1 to 5, out of 32
+     - 29.6 to 30.0 bytes per cycle over seeds 1 to 5, out of 32
    * - ``make formal`` (``rd_alloc``)
      - pass, unbounded, about 3 s
-   * - seven hand-made faults in the allocators and queues, RTL assertions off
-     - each caught by the testbench on seeds 1 and 2
-   * - four faults in the read allocator (pointer held, taken banks not
-       recorded, a taken bank skipped instead of ending the claim, banks past
-       the last word), RTL assertions off
-     - each caught by the proof and by the testbench on seeds 1 and 2
-   * - Yosys and ABC synthesis of the unit alone on the ASAP7 RVT cells
-     - about 6,300 cells, 951 of them flops, RAM macros excluded
-   * - write grants and lanes compared every cycle with a model that visits
-       the ports one at a time in the rotated order, 2,000,000 random cycles
-       on each of seeds 1 to 3 at 16 channels and seeds 21 and 22 at 2
-     - identical
-   * - Yosys ``synth -noabc`` and ``ltp -noff`` of ``bl_segbuf_wr_alloc``
-       alone at 16 channels
-     - 31 levels, 2,489 cells
+   * - ``make cells UNIT=bl_segbuf``
+     - 14,439 generic cells, 1,135 flops, RAM macros excluded
 
-Under saturated random traffic, with four or more ports requesting and lane
-operations that need two banks on average, the write allocator grants about
-2.2 ports per cycle.
+.. list-table:: Generic cells by block (``make cells`` of each module alone)
+   :header-rows: 1
+
+   * - block
+     - cells
+   * - read window and allocator (``bl_segbuf_rd_alloc``)
+     - 2,825
+   * - 16 descriptor queues
+     - 1,664
+   * - four write arbiters
+     - 928
+   * - four bank write selects, rows, enables and shown counts
+     - about 9,000
+
+The bank write selects take most of the unit. Each is a 16-way AND-OR of 67
+bits (data and last byte index), which the generic count prices at two gates
+per input and the ASAP7 mapping at about one cell per input pair.
