@@ -127,6 +127,8 @@ module bl_d2d #(
   // ingress to segment buffer
   logic [NUM_CHANNELS-1:0] wr_req;
   logic [NUM_CHANNELS-1:0] wr_urgent;
+  logic [NUM_CHANNELS-1:0] wr_early;
+  logic [NUM_CHANNELS-1:0] wr_commit;
   logic [NUM_CHANNELS-1:0][SEGBUF_BANKS-1:0] wr_bank;
   logic [NUM_CHANNELS-1:0][$clog2(SEGBUF_REGION_WORDS)-1:0] wr_word;
   logic [NUM_CHANNELS-1:0] wr_grant;
@@ -326,6 +328,8 @@ module bl_d2d #(
     .i_hold_cycles  (cfg.hold_cycles),
     .o_wr_req       (wr_req),
     .o_wr_urgent    (wr_urgent),
+    .o_wr_early     (wr_early),
+    .o_wr_commit    (wr_commit),
     .o_wr_bank      (wr_bank),
     .o_wr_word      (wr_word),
     .i_wr_grant     (wr_grant),
@@ -346,6 +350,8 @@ module bl_d2d #(
     .i_rst_n          (i_rst_n),
     .i_wr_req         (wr_req),
     .i_wr_urgent      (wr_urgent),
+    .i_wr_early       (wr_early),
+    .i_wr_commit      (wr_commit),
     .i_wr_bank        (wr_bank),
     .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),

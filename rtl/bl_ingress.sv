@@ -15,6 +15,8 @@ module bl_ingress #(
 
   output logic [NUM_CHANNELS-1:0]                                         o_wr_req,
   output logic [NUM_CHANNELS-1:0]                                         o_wr_urgent,
+  output logic [NUM_CHANNELS-1:0]                                         o_wr_early,
+  output logic [NUM_CHANNELS-1:0]                                         o_wr_commit,
   output logic [NUM_CHANNELS-1:0][                bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
   output logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_wr_word,
   input  logic [NUM_CHANNELS-1:0]                                         i_wr_grant,
@@ -56,6 +58,8 @@ module bl_ingress #(
       .i_hold_one   (hold_one),
       .o_wr_req     (o_wr_req[c]),
       .o_wr_urgent  (o_wr_urgent[c]),
+      .o_wr_early   (o_wr_early[c]),
+      .o_wr_commit  (o_wr_commit[c]),
       .o_wr_bank    (o_wr_bank[c]),
       .o_wr_word    (o_wr_word[c]),
       .i_wr_grant   (i_wr_grant[c]),

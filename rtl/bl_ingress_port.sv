@@ -16,6 +16,8 @@ module bl_ingress_port #(
 
   output logic                                           o_wr_req,
   output logic                                           o_wr_urgent,
+  output logic                                           o_wr_early,
+  output logic                                           o_wr_commit,
   output logic [                 bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
   output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_wr_word,
   input  logic                                           i_wr_grant,
@@ -92,6 +94,30 @@ module bl_ingress_port #(
     end
   end
 
+  // The control decisions compare the kept-byte count with limits taken
+  // from registers, so the input port sees only the count and a comparison
+  // ahead of the decision logic. The adders feed registers only.
+  logic [COUNT_WIDTH-1:0] word_room;
+  logic [TOTAL_WIDTH-1:0] segment_room;
+  logic [TOTAL_WIDTH-1:0] double_room;
+  logic word_filled;
+  logic fill_aligned;
+  logic total_zero;
+  logic reach_full;
+  logic pass_full;
+  logic reach_double;
+
+  assign word_room    = COUNT_WIDTH'(BYTES) - COUNT_WIDTH'(tail_byte);
+  assign segment_room = SEG_FULL - seg_len_r;
+  assign double_room  = SEG_FULL - TOTAL_WIDTH'(BYTES) - seg_len_r;
+  assign word_filled  = count >= word_room;
+  assign fill_aligned = count == word_room || (tail_byte == '0 && count == '0);
+  assign total_zero   = seg_len_r == '0 && count == '0;
+  assign reach_full   = TOTAL_WIDTH'(count) >= segment_room;
+  assign pass_full    = TOTAL_WIDTH'(count) > segment_room;
+  assign reach_double = seg_len_r >= SEG_FULL - TOTAL_WIDTH'(BYTES)
+      || TOTAL_WIDTH'(count) >= double_room;
+
   assign fill         = COUNT_WIDTH'(tail_byte) + count;
   assign total        = seg_len_r + TOTAL_WIDTH'(count);
   assign end_pos      = tail_r + TAIL_WIDTH'(count);
@@ -158,10 +184,10 @@ module bl_ingress_port #(
 
   assign open_r     = seg_len_r != '0;
   assign expire     = open_r ? expire_r : i_hold_one;
-  assign close_full = total >= SEG_FULL;
+  assign close_full = reach_full;
   assign rest       = close_full ? total - SEG_FULL : total;
-  assign close_end  = (accept && i_tlast) || (expire && !close_full && total != '0);
-  assign close_rest = close_full && rest != '0 && ((accept && i_tlast) || i_hold_one);
+  assign close_end  = (accept && i_tlast) || (expire && !close_full && !total_zero);
+  assign close_rest = pass_full && ((accept && i_tlast) || i_hold_one);
   assign room       = i_desc_free != 2'd0;
 
   // a zero-length segment shares the last word of the segment before it, so
@@ -190,7 +216,7 @@ module bl_ingress_port #(
   end
 
   assign close_valid   = close_full || close_end;
-  assign close_blocked = close_desc.length == '0 && end_flag_r != '0;
+  assign close_blocked = !close_full && total_zero && end_flag_r != '0;
   assign close_push    = close_valid && room && !pend_push && !close_blocked;
   assign close_take    = close_push || (close_valid && pend_free);
 
@@ -203,12 +229,21 @@ module bl_ingress_port #(
   assign push      = pend_push || close_push;
   assign push_desc = pend_push ? pend_desc_r : close_desc;
   assign push_slot = pend_push ? pend_last_slot : close_last_slot;
-  assign push_done = push && (pend_push ? pend_done : close_desc.length == '0
-      || (!close_full && waiting_r == '0 && words_added == '0));
+  assign push_done = push && (pend_push ? pend_done
+      : !close_full && (total_zero || (waiting_r == '0 && words_added == '0)));
 
   // pending close
   logic pend_nxt;
   seg_desc_t pend_desc_nxt;
+  logic pend_nonzero;
+
+  always_comb begin
+    if (close_rest || (close_take && !close_push)) begin
+      pend_nonzero = close_rest || close_full || !total_zero;
+    end else begin
+      pend_nonzero = pend_desc_r.length != '0;
+    end
+  end
 
   always_comb begin
     pend_nxt      = pend_r && !pend_push;
@@ -231,9 +266,8 @@ module bl_ingress_port #(
   logic [TAIL_WIDTH-1:0] tail_nxt;
 
   assign word_closed = (close_take && !close_full) || close_rest;
-  assign words_added = WAIT_WIDTH'(fill[BYTE_WIDTH])
-      + WAIT_WIDTH'(word_closed && fill[BYTE_WIDTH-1:0] != '0);
-  assign word_done   = fill[BYTE_WIDTH] || (word_closed && fill != '0);
+  assign words_added = WAIT_WIDTH'(word_filled) + WAIT_WIDTH'(word_closed && !fill_aligned);
+  assign word_done   = word_filled || (word_closed && (tail_byte != '0 || count != '0));
   assign tail_nxt    = word_closed ? {close_word, BYTE_WIDTH'(0)} : end_pos;
 
   always_comb begin
@@ -257,15 +291,23 @@ module bl_ingress_port #(
   logic [PTR_WIDTH-1:0] next_nxt;
   logic [BANK_WIDTH-1:0] bank;
 
-  assign o_wr_req    = waiting_r != '0 || word_done;
-  assign waiting_nxt = waiting_r + words_added - WAIT_WIDTH'(i_wr_grant);
+  // With no word waiting, a port that takes a beat asks early for the bank of
+  // its open word, at the lowest priority. The grant is used only if the beat
+  // completes or closes the word. Only TVALID reaches the arbiters this way,
+  // never the byte count.
+  logic grant_used;
+
+  assign o_wr_req    = waiting_r != '0 || accept || (expire_r && open_r);
+  assign o_wr_early  = waiting_r == '0;
+  assign grant_used  = i_wr_grant && (waiting_r != '0 || word_done);
+  assign waiting_nxt = waiting_r + words_added - WAIT_WIDTH'(grant_used);
 
   // the waiting word keeps the buffer from taking a full beat, or it ends a
   // closed segment
   assign o_wr_urgent = waiting_r > WAIT_WIDTH'(1) || (waiting_r != '0 && tail_byte != '0)
       || end_flag_r[next_r[0]];
   assign bank     = next_r[BANK_WIDTH-1:0] + BANK_BASE;
-  assign next_nxt = next_r + PTR_WIDTH'(i_wr_grant);
+  assign next_nxt = next_r + PTR_WIDTH'(grant_used);
 
   always_comb begin
     o_wr_bank       = '0;
@@ -325,11 +367,19 @@ module bl_ingress_port #(
   // registered ready: buffer, region and descriptor room for any next beat.
   // A beat can close two segments only when the open one may reach 56 bytes.
   logic tready_nxt;
-  logic [PTR_WIDTH-1:0] used_nxt;
+  logic [PTR_WIDTH-1:0] used_now;
+  logic [INGRESS_SLOTS+1:0] region_fits;
   logic span_two;
 
-  assign span_two    = tail_nxt[BYTE_WIDTH-1:0] != '0;
-  assign used_nxt    = tail_nxt[TAIL_WIDTH-1:BYTE_WIDTH] - i_region_head;
+  assign span_two    = !word_closed && !fill_aligned;
+  assign used_now    = tail_word - i_region_head;
+
+  // words that still fit in the region, from registers
+  always_comb begin
+    for (int k = 0; k <= INGRESS_SLOTS + 1; k++) begin
+      region_fits[k] = used_now < REGION_LIMIT - PTR_WIDTH'(k);
+    end
+  end
 
   always_comb begin
     logic slots_ok;
@@ -339,11 +389,11 @@ module bl_ingress_port #(
     logic desc_ok;
 
     slots_ok   = span_two ? waiting_nxt == '0 : waiting_nxt <= WAIT_WIDTH'(1);
-    region_ok  = used_nxt < REGION_LIMIT - PTR_WIDTH'(span_two);
+    region_ok  = region_fits[WAIT_WIDTH'(words_added)+WAIT_WIDTH'(span_two)];
     entry_ok   = i_desc_free == 2'd2 || (i_desc_free == 2'd1 && !push);
-    two_closes = seg_len_nxt >= SEG_LEN_WIDTH'(SEG_MAX_BYTES - BYTES);
+    two_closes = !close_full && !close_take && reach_double;
     if (pend_nxt) begin
-      desc_ok = entry_ok && !two_closes && pend_desc_nxt.length != '0;
+      desc_ok = entry_ok && !two_closes && pend_nonzero;
     end else begin
       desc_ok = entry_ok || !two_closes;
     end
@@ -372,7 +422,7 @@ module bl_ingress_port #(
       tail_r       <= tail_nxt;
       next_r       <= next_nxt;
       waiting_r    <= waiting_nxt;
-      inflight_r   <= i_wr_grant;
+      inflight_r   <= grant_used;
       seg_len_r    <= seg_len_nxt;
       mid_packet_r <= mid_packet_nxt;
       if (accept) begin
@@ -388,13 +438,14 @@ module bl_ingress_port #(
     end
   end
 
-  assign o_tready   = tready_r && i_rst_n;
+  assign o_tready    = tready_r && i_rst_n;
+  assign o_wr_commit = inflight_r;
   assign o_slot_end = slot_end_r;
   assign o_busy     = waiting_r != '0 || inflight_r || seg_len_r != '0 || pend_r || end_flag_r != '0;
 
 `ifndef SYNTHESIS
-  logic [PTR_WIDTH-1:0] used_now;
-  assign used_now = tail_word + PTR_WIDTH'(tail_byte != '0) - i_region_head;
+  logic [PTR_WIDTH-1:0] used_words;
+  assign used_words = tail_word + PTR_WIDTH'(tail_byte != '0) - i_region_head;
 
   a_grant_has_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_wr_grant |-> o_wr_req)
@@ -411,7 +462,7 @@ module bl_ingress_port #(
   else $error("ingress port %0d: beat accepted over a waiting word", CHANNEL);
 
   a_region_bound :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_now) <= SEGBUF_REGION_WORDS)
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(used_words) <= SEGBUF_REGION_WORDS)
   else $error("ingress port %0d: region overfilled", CHANNEL);
 
   a_desc_room :

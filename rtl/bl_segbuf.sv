@@ -6,6 +6,8 @@ module bl_segbuf #(
 
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_req,
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_urgent,
+  input  logic [NUM_CHANNELS-1:0]                                          i_wr_early,
+  input  logic [NUM_CHANNELS-1:0]                                          i_wr_commit,
   input  logic [NUM_CHANNELS-1:0][                bl_pkg::SEGBUF_BANKS-1:0] i_wr_bank,
   input  logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_wr_word,
   output logic [NUM_CHANNELS-1:0]                                          o_wr_grant,
@@ -81,6 +83,7 @@ module bl_segbuf #(
       .i_rst_n(i_rst_n),
       .i_req   (bank_req[b]),
       .i_urgent(i_wr_urgent),
+      .i_early (i_wr_early),
       .o_grant (bank_grant[b])
     );
   end
@@ -107,13 +110,16 @@ module bl_segbuf #(
     end
   end
 
-  // only the enables need a reset; the select and row are don't-care without one
+  // only the grant flags need a reset; the select and row are don't-care
+  // without a grant
+  logic [SEGBUF_BANKS-1:0] granted_r;
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      bank_wr_en <= '0;
+      granted_r <= '0;
     end else begin
       for (int b = 0; b < SEGBUF_BANKS; b++) begin
-        bank_wr_en[b] <= |bank_grant[b];
+        granted_r[b] <= |bank_grant[b];
       end
     end
   end
@@ -129,14 +135,17 @@ module bl_segbuf #(
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
       logic [BYTE_WIDTH-1:0] last;
 
+      bank_wr_en[b]   = 1'b0;
       bank_wr_data[b] = '0;
       last            = '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (select_r[b][c]) begin
+          bank_wr_en[b]   = bank_wr_en[b] | i_wr_commit[c];
           bank_wr_data[b] = bank_wr_data[b] | i_slot_data[c][(b+SEGBUF_BANKS-c%SEGBUF_BANKS)%2];
           last            = last | i_slot_end[c][(b+SEGBUF_BANKS-c%SEGBUF_BANKS)%2];
         end
       end
+      bank_wr_en[b] = bank_wr_en[b] && granted_r[b];
       for (int i = 0; i < WORD_BYTES; i++) begin
         bank_wr_bits[b][i*8+:8] = {8{BYTE_WIDTH'(i) <= last}};
       end
@@ -270,7 +279,7 @@ module bl_segbuf #(
 
   for (genvar b = 0; b < SEGBUF_BANKS; b++) begin : g_bank_checks
     a_one_writer :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) bank_wr_en[b] |-> $onehot(select_r[b]))
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) granted_r[b] |-> $onehot(select_r[b]))
     else $error("segbuf: bank %0d selects %b", b, select_r[b]);
 
     a_write_bank :

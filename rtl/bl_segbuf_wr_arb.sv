@@ -5,20 +5,23 @@ module bl_segbuf_wr_arb #(
   input  logic             i_rst_n,
   input  logic [PORTS-1:0] i_req,
   input  logic [PORTS-1:0] i_urgent,
+  input  logic [PORTS-1:0] i_early,
   output logic [PORTS-1:0] o_grant
 );
 
-  // urgent requests first, and within a class the ports after the last
-  // grant first
+  // urgent requests first, early requests last, and within a class the ports
+  // after the last grant first
   logic [PORTS-1:0] after_r;
   logic [PORTS-1:0] urgent;
+  logic [PORTS-1:0] plain;
   logic [PORTS-1:0] candidates;
   logic [PORTS-1:0] upper;
   logic [PORTS-1:0] upper_first;
   logic [PORTS-1:0] lower_first;
 
   assign urgent      = i_req & i_urgent;
-  assign candidates  = (urgent != '0) ? urgent : i_req;
+  assign plain       = i_req & ~i_early;
+  assign candidates  = (urgent != '0) ? urgent : (plain != '0) ? plain : i_req;
   assign upper       = candidates & after_r;
   assign upper_first = upper & (~upper + 1'b1);
   assign lower_first = candidates & (~candidates + 1'b1);

@@ -20,6 +20,8 @@ module tb_segbuf_alloc;
 
   logic      [CHANNELS-1:0]                 wr_req;
   logic      [CHANNELS-1:0]                 wr_urgent;
+  logic      [CHANNELS-1:0]                 wr_early;
+  logic      [CHANNELS-1:0]                 wr_commit;
   logic      [CHANNELS-1:0][ BANKS-1:0]      wr_bank;
   logic      [CHANNELS-1:0][       4:0]      wr_word;
   logic      [CHANNELS-1:0]                 wr_grant;
@@ -55,6 +57,8 @@ module tb_segbuf_alloc;
     .i_rst_n          (rst_n),
     .i_wr_req         (wr_req),
     .i_wr_urgent      (wr_urgent),
+    .i_wr_early       (wr_early),
+    .i_wr_commit      (wr_commit),
     .i_wr_bank        (wr_bank),
     .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),
@@ -171,6 +175,7 @@ module tb_segbuf_alloc;
   int                    wr_wait_max;
   int                    words_written;
   int                    done_late;
+  int                    early_grants;
   bit                    sat_phase;
   bit                    sat_hold;
   bit                    sat_measure;
@@ -195,6 +200,8 @@ module tb_segbuf_alloc;
   task automatic clear_inputs();
     wr_req          = '0;
     wr_urgent       = '0;
+    wr_early        = '0;
+    wr_commit       = '0;
     wr_bank         = '0;
     wr_word         = '0;
     slot_data       = '0;
@@ -384,6 +391,9 @@ module tb_segbuf_alloc;
   // a word granted in the last cycle is written from its slot in this one
   task automatic drive_writes();
     for (int c = 0; c < CHANNELS; c++) begin
+      // an early grant that found no word is not committed, and the bank
+      // must not write
+      wr_commit[c] = granted[c];
       if (granted[c]) begin
         exp_word_t item;
         int        slot;
@@ -579,6 +589,13 @@ module tb_segbuf_alloc;
         wr_urgent[c] = (request_wait[c] >= 8) || ($urandom_range(0, 3) == 0)
             || (request_wait[c] != 0 && wr_urgent[c]);
       end
+      // a port with no word ready may ask early for the bank of its next word
+      wr_early[c] = 1'b0;
+      if (!wr_req[c] && !granted[c] && $urandom_range(0, 3) == 0) begin
+        wr_req[c]    = 1'b1;
+        wr_early[c]  = 1'b1;
+        wr_urgent[c] = 1'b0;
+      end
       wr_word[c] = wr_req[c] ? 5'(next_request[c]) : 5'($urandom);
       wr_bank[c] = wr_req[c] ? 4'(1 << ((next_request[c] + c) % BANKS)) : 4'($urandom);
     end
@@ -591,17 +608,20 @@ module tb_segbuf_alloc;
 
     for (int b = 0; b < BANKS; b++) begin
       bit any_urgent;
+      bit any_plain;
 
       any_urgent = 1'b0;
+      any_plain  = 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
         any_urgent |= wr_req[c] && wr_bank[c][b] && wr_urgent[c];
+        any_plain  |= wr_req[c] && wr_bank[c][b] && !wr_early[c];
       end
       expected[b] = -1;
       for (int k = 1; k <= CHANNELS; k++) begin
         int c;
 
         c = (arb_last[b] + k) % CHANNELS;
-        if (wr_req[c] && wr_bank[c][b] && (wr_urgent[c] || !any_urgent)) begin
+        if (wr_req[c] && wr_bank[c][b] && (any_urgent ? wr_urgent[c] : !any_plain || !wr_early[c])) begin
           expected[b] = c;
           break;
         end
@@ -622,14 +642,16 @@ module tb_segbuf_alloc;
       if (wr_grant[c] !== want) begin
         fail($sformatf("channel %0d: grant %b, round-robin model expects %b", c, wr_grant[c], want));
       end
-      if (wr_grant[c]) begin
+      if (wr_grant[c] && wr_early[c]) begin
+        early_grants++;
+      end else if (wr_grant[c]) begin
         granted_count++;
         granted[c]      = 1'b1;
         granted_word[c] = next_request[c];
         next_request[c]++;
         request_wait[c] = 0;
         urgent_wait[c]  = 0;
-      end else if (wr_req[c]) begin
+      end else if (wr_req[c] && !wr_early[c]) begin
         request_wait[c]++;
         urgent_wait[c] += int'(wr_urgent[c]);
         if (request_wait[c] > wr_wait_max) begin
@@ -861,6 +883,7 @@ module tb_segbuf_alloc;
     wr_wait_max       = 0;
     words_written     = 0;
     done_late         = 0;
+    early_grants      = 0;
     traffic_on        = 1'b0;
     sat_phase         = 1'b0;
     sat_hold          = 1'b0;
@@ -886,7 +909,11 @@ module tb_segbuf_alloc;
 
     $display("segments %0d, reads %0d, discards %0d, words read %0d, words written %0d",
              segments_closed, reads_done, discards_done, words_read, words_written);
-    $display("write grants %0d, segments reported done late %0d", grants_total, done_late);
+    $display("write grants %0d, early grants without a word %0d, segments reported done late %0d",
+             grants_total, early_grants, done_late);
+    if (early_grants == 0) begin
+      $fatal(1, "tb_segbuf_alloc: no early request was granted");
+    end
     $display("%0d grants in %0d cycles with four or more requests", busy_grants, busy_cycles);
     if (busy_cycles == 0 || wr_wait_max < 3) begin
       $fatal(1, "tb_segbuf_alloc: the write arbiters were never under contention");
