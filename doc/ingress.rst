@@ -52,11 +52,19 @@ Word writes
 
 A port writes its ready words in region order, one request at a time. The
 request names the word (``o_wr_word``) and its bank, ``(k + c) mod 4`` as a
-one-hot set. A word that becomes ready in the cycle of the beat that completes
-or closes it is requested in that same cycle, so that with a free bank the
-grant arrives in the cycle of the beat, the bank writes the word in the next
-cycle from the slot, and the slot can take new bytes at the end of that next
-cycle. A request stays up until it is granted.
+one-hot set. A request for a waiting word comes from registers and stays up
+until it is granted. The bank writes the word in the cycle after the grant,
+reading it from the slot, and the slot can take new bytes at the end of that
+cycle.
+
+A port with no word waiting that accepts a beat also asks, early, for the
+bank of its open word (``o_wr_early``). Early requests have the lowest
+priority. The grant is used only when the beat completes or closes the word,
+and the port then raises ``o_wr_commit`` in the write cycle. An unused grant
+costs the bank one idle cycle and no write. This way a word can be written in
+the cycle after the beat that completes it, which a port needs to take a beat
+every cycle in mid-word, while only TVALID and the registered ``TREADY`` reach
+the arbiters from the input port.
 
 ``bl_segbuf`` answers in the same cycle. The slot that holds a port's word for
 bank ``b`` is always slot ``(b - c) mod 2``, so the bank select in
@@ -78,6 +86,12 @@ up on one bank, and a round-robin order serves some blocked ports last.
    * - ``wr_urgent[c]``
      - the request is served before the requests without it. Once raised it
        stays up with the request until the grant.
+   * - ``wr_early[c]``
+     - the request is for a word that may become ready in this cycle. It is
+       served after all other requests and may drop without a grant.
+   * - ``wr_commit[c]``
+     - in the cycle after a grant, the word is written. Low after an unused
+       early grant, and the bank then does not write.
    * - ``wr_grant[c]``
      - combinational answer in the same cycle. The word is written in the
        next cycle from the port's slot.
@@ -167,9 +181,11 @@ buffer, region and descriptor room. A close on the hold timer that finds
 neither a free entry nor a free pending close is deferred, and since
 ``TREADY`` is then low, no bytes join the segment meanwhile.
 
-A port sustains one beat per cycle while its bank grants arrive in the cycle
-of the request. It then stalls only for a full region or a full descriptor
-queue with a close waiting.
+A port sustains one beat per cycle while its early requests are granted. It
+then stalls only for a full region or a full descriptor queue with a close
+waiting. A beat that leaves two words waiting at once (a close just after a
+completed word, with bytes in both) stalls the port for at least one cycle,
+because the second word cannot be requested before it is in the buffer.
 
 ``o_busy`` is high while any port has a waiting word, a write in flight, an
 open segment, a pending close or an unreported segment end.
@@ -177,15 +193,21 @@ open segment, a pending close or an unreported segment end.
 Timing
 ------
 
-The longest path starts at the ingress port: TKEEP through the kept-byte
-count and the fill addition to the word-ready test, the early request, the
-arbiter in ``bl_segbuf`` and back through the grant to the waiting counter and
-the ``TREADY`` register. The compaction network is six 2:1 stages from the
-input port to the buffer bytes, and each byte's clock-gate enable is a
-comparison of the kept-byte count with the byte position. The bank select in
-``bl_segbuf`` starts at the registered grant. None of these paths has been
-through static timing analysis. The hold-timer comparison, the region check
-and the descriptor checks run from registers.
+Inputs arrive late in the cycle, so the port keeps the logic behind them
+shallow. The kept-byte count enters the control only through comparisons with
+limits computed from registers (bytes left in the open word, bytes left
+before 56, bytes before a beat could close two segments), and the region
+check is a choice between four comparisons made from registers. The adders
+for the fill position and the segment length feed registers only. TVALID
+reaches the write arbiters through the early request, and the grant returns
+to the waiting counter and the ``TREADY`` register. The compaction network is
+three 2:1 stages behind the destination count (the offset plus a prefix count
+of TKEEP), and ends at the buffer bytes and their clock-gate enables. The bank
+select in ``bl_segbuf`` starts at the registered grant.
+
+A synthesis of an earlier version with the early request taken from the byte
+count failed by up to 564 ps from TKEEP to ``TREADY`` and into the arbiters.
+This version has not yet been through static timing analysis.
 
 Area
 ----

@@ -67,13 +67,14 @@ Bank writes
 
 Each ingress port asks for at most one bank at a time, for the next word of
 its region. Each bank has its own arbiter over the 16 ports. The arbiter
-serves urgent requests first, and within the urgent or the plain requests the
-first port after the last one it granted. After reset the order starts at
+serves urgent requests first, then plain requests, then early requests, and
+within a class the first port after the last one it granted. After reset the order starts at
 port 0. The grant is combinational and goes back to the port in the same
 cycle.
 
-In the cycle after the grant the bank writes the word. The granted ports of
-each bank are registered one-hot, and the bank's data and last byte index are
+In the cycle after the grant the bank writes the word, unless the granted
+port leaves ``wr_commit`` low because its early request found no word. The
+granted ports of each bank are registered one-hot, and the bank's data and last byte index are
 selected from the ports' buffers by an AND-OR over that one-hot value. Word
 ``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and in slot ``k mod 2`` of
 the port's buffer, so bank ``b`` only ever reads slot ``(b - c) mod 2`` of
@@ -178,14 +179,15 @@ random length (zero-length segments included), pushes each descriptor at a
 random time after the segment opens, often before its words are written,
 loads the words into the two slots of each port, asks for one word at a time
 with random delays and random urgency (kept until the grant, and forced after
-eight cycles), and reports segments done in order at random times after
+eight cycles), raises early requests at random from ports with no word ready
+and leaves their grants uncommitted, and reports segments done in order at random times after
 their last word was written. Its first 40 segments per channel run in
 lockstep, with equal tails on all 16 channels. A reset is applied in the
 middle of traffic and the run continues. Its checks are written from the
 rules on this page, not from the RTL:
 
 * every grant equal to that of a round-robin model of each bank with urgent
-  requests first, no two ports granted one bank, and every urgent request
+  requests first and early requests last, no two ports granted one bank, and every urgent request
   granted within 16 cycles
 * ``desc_valid`` equal to the model's count of done and unpopped segments in
   every cycle
