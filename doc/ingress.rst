@@ -219,20 +219,27 @@ Area
      - cells
      - flops
    * - ``bl_ingress`` in all
-     - 17,071
+     - 15,899
      - 3,008
+   * - ``bl_ingress_port``, one instance
+     - 999
+     - 188
    * - buffer bytes and their clock gates, per port
      - 144
      - 128
-   * - compress-and-rotate network, per port
-     - about 360
+   * - compress-and-rotate data stages, per port
+     - about 200
      - 0
-   * - counters, segment state, pending close and ``TREADY``, per port
-     - about 560
+   * - destination counts, valid tags, fill, segment and descriptor state,
+       hold timer, requests and ``TREADY``, per port
+     - about 650
      - 60
 
-The network and the buffer are the parts the plan fixes. The rest is one
-port's bookkeeping, of which the pending close takes 12 flops.
+An ASAP7 mapping of the whole unit by the reference flow came to 28,409 cells
+for an earlier version of 19,025 generic cells, against a budget of 12,500.
+The flow maps each 2:1 stage of the network to about two cells per bit and
+adds buffers on the wide selects. The buffer and the network are the parts
+the plan fixes, so the unit stays above its line.
 
 Assertions
 ----------

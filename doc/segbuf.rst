@@ -233,7 +233,7 @@ left ungranted for a fourth cycle (a wait counter per entry). The engine is
    * - ``make formal`` (``rd_alloc``)
      - pass, unbounded, about 3 s
    * - ``make cells UNIT=bl_segbuf``
-     - 14,439 generic cells, 1,135 flops, RAM macros excluded
+     - 14,824 generic cells, 1,135 flops, RAM macros excluded
 
 .. list-table:: Generic cells by block (``make cells`` of each module alone)
    :header-rows: 1
@@ -245,10 +245,14 @@ left ungranted for a fourth cycle (a wait counter per entry). The engine is
    * - 16 descriptor queues
      - 1,664
    * - four write arbiters
-     - 928
+     - 1,188
    * - four bank write selects, rows, enables and shown counts
-     - about 9,000
+     - about 9,100
 
 The bank write selects take most of the unit. Each is a 16-way AND-OR of 67
 bits (data and last byte index), which the generic count prices at two gates
-per input and the ASAP7 mapping at about one cell per input pair.
+per input and the ASAP7 mapping at about one cell per input pair. The
+reference flow mapped an earlier version of the unit to 9,246 ASAP7 cells
+against a budget of 4,500. The read allocator and the descriptor queues alone
+come to about 5,000 of them, so the unit cannot reach its line with the write
+selects the plan asks for.
