@@ -750,7 +750,8 @@ buffers.
      - result
    * - ``make unit-ingress``, seeds 1 to 30, 40, 50 and 60
      - pass
-   * - seeds 5000 to 5399 by hand, 40 of each scenario
+   * - seeds 9000 to 9399 by hand, 40 of each scenario, and 1,200 further
+       seeds on earlier states of the rework
      - pass
    * - six faults put on the harness ports in a copy of the testbench (eop
        dropped from 4-byte segments, a read data bit flipped, TUSER changed,
@@ -770,12 +771,12 @@ buffers.
    * - ports 0 to 2 together at a beat per cycle
      - 24.00 bytes per cycle, TREADY never low
    * - all 16 ports at a beat per cycle
-     - 30.1 to 30.2 bytes per cycle in all, 0.23 beats per cycle per port
+     - 30.1 to 30.3 bytes per cycle in all, 0.23 beats per cycle per port
    * - 16 phase-aligned sparse sources
-     - 19.66 bytes per cycle, at most 1 sample due, TREADY low for at most
-       2 cycles in a row
+     - 19.66 bytes per cycle, at most 2 samples due, TREADY low for at most
+       3 cycles in a row
    * - 16 sparse sources at random periods and phases
-     - 18.4 to 19.0 bytes per cycle, at most 2 samples due, TREADY low for at
-       most 4 cycles in a row
+     - 18.4 to 19.0 bytes per cycle, at most 1 sample due, TREADY low for at
+       most 2 cycles in a row
    * - ports 0 to 3 in the 100 cycles after their reads resume
-     - 17.4 to 19.6 bytes per cycle together
+     - 17.9 to 19.0 bytes per cycle together
