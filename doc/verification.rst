@@ -709,9 +709,10 @@ and popped descriptors.
        source offers a beat through the reset and in the first cycle after it.
    * - 8
      - ``two_closes``
-     - finding 16 of the design review: a channel with one descriptor
-       waiting and its pops held back, 52 open bytes and an 8-byte TLAST
-       beat, which must give 56 bytes and then 4 bytes with eop. Then with
+     - one beat that closes two segments while a descriptor waits: a
+       channel with one descriptor waiting and its pops held back, 52 open
+       bytes and an 8-byte TLAST beat, which must give 56 bytes and then 4
+       bytes with eop, so no eop is lost. Then with
        the queue full, with 50 open bytes, on all 16 channels in the same
        cycle, and with 49 to 55 open bytes, a scattered TLAST beat and one
        or two waiting on every channel. At least 18 beats must close two
@@ -750,7 +751,7 @@ buffers.
      - result
    * - ``make unit-ingress``, seeds 1 to 30, 40, 50 and 60
      - pass
-   * - seeds 9000 to 9399 by hand, 40 of each scenario, and 1,200 further
+   * - seeds 9000 to 9399 by hand, 40 of each scenario, and 1,700 further
        seeds on earlier states of the rework
      - pass
    * - six faults put on the harness ports in a copy of the testbench (eop
