@@ -13,16 +13,16 @@ module bl_ingress #(
 
   input logic [7:0] i_hold_cycles,
 
-  output logic [NUM_CHANNELS-1:0]                                         o_wr_req,
-  output logic [NUM_CHANNELS-1:0]                                         o_wr_urgent,
-  output logic [NUM_CHANNELS-1:0]                                         o_wr_early,
-  output logic [NUM_CHANNELS-1:0]                                         o_wr_commit,
-  output logic [NUM_CHANNELS-1:0][                bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
+  output logic [NUM_CHANNELS-1:0]                                          o_wr_req,
+  output logic [NUM_CHANNELS-1:0]                                          o_wr_urgent,
+  output logic [NUM_CHANNELS-1:0]                                          o_wr_early,
+  output logic [NUM_CHANNELS-1:0]                                          o_wr_commit,
+  output logic [NUM_CHANNELS-1:0][               bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
   output logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_wr_word,
-  input  logic [NUM_CHANNELS-1:0]                                         i_wr_grant,
+  input  logic [NUM_CHANNELS-1:0]                                          i_wr_grant,
 
   output logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] o_slot_data,
-  output logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][                        2:0] o_slot_end,
+  output logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][2:0] o_slot_end,
 
   output logic              [NUM_CHANNELS-1:0]                                        o_desc_push,
   output bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                                        o_desc,

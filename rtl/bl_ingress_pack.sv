@@ -1,7 +1,7 @@
 module bl_ingress_pack (
   input  logic [bl_pkg::AXIS_KEEP_WIDTH-1:0][7:0] i_data,
   input  logic [bl_pkg::AXIS_KEEP_WIDTH-1:0]      i_keep,
-  input  logic [                           2:0] i_offset,
+  input  logic [                        2:0]      i_offset,
   output logic [bl_pkg::AXIS_KEEP_WIDTH-1:0][7:0] o_data,
   output logic [bl_pkg::AXIS_KEEP_WIDTH-1:0]      o_valid
 );

@@ -18,7 +18,7 @@ module bl_ingress_port #(
   output logic                                           o_wr_urgent,
   output logic                                           o_wr_early,
   output logic                                           o_wr_commit,
-  output logic [                 bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
+  output logic [               bl_pkg::SEGBUF_BANKS-1:0] o_wr_bank,
   output logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_wr_word,
   input  logic                                           i_wr_grant,
 
@@ -107,21 +107,21 @@ module bl_ingress_port #(
   logic pass_full;
   logic reach_double;
 
-  assign word_room    = COUNT_WIDTH'(BYTES) - COUNT_WIDTH'(tail_byte);
+  assign word_room = COUNT_WIDTH'(BYTES) - COUNT_WIDTH'(tail_byte);
   assign segment_room = SEG_FULL - seg_len_r;
-  assign double_room  = SEG_FULL - TOTAL_WIDTH'(BYTES) - seg_len_r;
-  assign word_filled  = count >= word_room;
+  assign double_room = SEG_FULL - TOTAL_WIDTH'(BYTES) - seg_len_r;
+  assign word_filled = count >= word_room;
   assign fill_aligned = count == word_room || (tail_byte == '0 && count == '0);
-  assign total_zero   = seg_len_r == '0 && count == '0;
-  assign reach_full   = TOTAL_WIDTH'(count) >= segment_room;
-  assign pass_full    = TOTAL_WIDTH'(count) > segment_room;
+  assign total_zero = seg_len_r == '0 && count == '0;
+  assign reach_full = TOTAL_WIDTH'(count) >= segment_room;
+  assign pass_full = TOTAL_WIDTH'(count) > segment_room;
   assign reach_double = seg_len_r >= SEG_FULL - TOTAL_WIDTH'(BYTES)
       || TOTAL_WIDTH'(count) >= double_room;
 
-  assign fill         = COUNT_WIDTH'(tail_byte) + count;
-  assign total        = seg_len_r + TOTAL_WIDTH'(count);
-  assign end_pos      = tail_r + TAIL_WIDTH'(count);
-  assign close_word   = end_pos[TAIL_WIDTH-1:BYTE_WIDTH] + PTR_WIDTH'(end_pos[BYTE_WIDTH-1:0] != '0);
+  assign fill = COUNT_WIDTH'(tail_byte) + count;
+  assign total = seg_len_r + TOTAL_WIDTH'(count);
+  assign end_pos = tail_r + TAIL_WIDTH'(count);
+  assign close_word = end_pos[TAIL_WIDTH-1:BYTE_WIDTH] + PTR_WIDTH'(end_pos[BYTE_WIDTH-1:0] != '0);
   assign packet_tuser = in_packet_r ? tuser_r : i_tuser;
 
   // compaction into the buffer; each byte loads from one network position
@@ -182,13 +182,13 @@ module bl_ingress_port #(
   logic close_push;
   logic close_take;
 
-  assign open_r     = seg_len_r != '0;
-  assign expire     = open_r ? expire_r : i_hold_one;
+  assign open_r = seg_len_r != '0;
+  assign expire = open_r ? expire_r : i_hold_one;
   assign close_full = reach_full;
-  assign rest       = close_full ? total - SEG_FULL : total;
-  assign close_end  = (accept && i_tlast) || (expire && !close_full && !total_zero);
+  assign rest = close_full ? total - SEG_FULL : total;
+  assign close_end = (accept && i_tlast) || (expire && !close_full && !total_zero);
   assign close_rest = pass_full && ((accept && i_tlast) || i_hold_one);
-  assign room       = i_desc_free != 2'd0;
+  assign room = i_desc_free != 2'd0;
 
   // a zero-length segment shares the last word of the segment before it, so
   // it waits until that segment is done
@@ -226,7 +226,7 @@ module bl_ingress_port #(
   seg_desc_t push_desc;
   logic push_slot;
 
-  assign push      = pend_push || close_push;
+  assign push = pend_push || close_push;
   assign push_desc = pend_push ? pend_desc_r : close_desc;
   assign push_slot = pend_push ? pend_last_slot : close_last_slot;
   assign push_done = push && (pend_push ? pend_done
@@ -297,16 +297,16 @@ module bl_ingress_port #(
   // never the byte count.
   logic grant_used;
 
-  assign o_wr_req    = waiting_r != '0 || accept || (expire_r && open_r);
-  assign o_wr_early  = waiting_r == '0;
-  assign grant_used  = i_wr_grant && (waiting_r != '0 || word_done);
+  assign o_wr_req = waiting_r != '0 || accept || (expire_r && open_r);
+  assign o_wr_early = waiting_r == '0;
+  assign grant_used = i_wr_grant && (waiting_r != '0 || word_done);
   assign waiting_nxt = waiting_r + words_added - WAIT_WIDTH'(grant_used);
 
   // the waiting word keeps the buffer from taking a full beat, or it ends a
   // closed segment
   assign o_wr_urgent = waiting_r > WAIT_WIDTH'(1) || (waiting_r != '0 && tail_byte != '0)
       || end_flag_r[next_r[0]];
-  assign bank     = next_r[BANK_WIDTH-1:0] + BANK_BASE;
+  assign bank = next_r[BANK_WIDTH-1:0] + BANK_BASE;
   assign next_nxt = next_r + PTR_WIDTH'(grant_used);
 
   always_comb begin
@@ -371,8 +371,8 @@ module bl_ingress_port #(
   logic [INGRESS_SLOTS+1:0] region_fits;
   logic span_two;
 
-  assign span_two    = !word_closed && !fill_aligned;
-  assign used_now    = tail_word - i_region_head;
+  assign span_two = !word_closed && !fill_aligned;
+  assign used_now = tail_word - i_region_head;
 
   // words that still fit in the region, from registers
   always_comb begin
@@ -438,10 +438,10 @@ module bl_ingress_port #(
     end
   end
 
-  assign o_tready    = tready_r && i_rst_n;
+  assign o_tready = tready_r && i_rst_n;
   assign o_wr_commit = inflight_r;
   assign o_slot_end = slot_end_r;
-  assign o_busy     = waiting_r != '0 || inflight_r || seg_len_r != '0 || pend_r || end_flag_r != '0;
+  assign o_busy = waiting_r != '0 || inflight_r || seg_len_r != '0 || pend_r || end_flag_r != '0;
 
 `ifndef SYNTHESIS
   logic [PTR_WIDTH-1:0] used_words;

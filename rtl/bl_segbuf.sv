@@ -1,19 +1,19 @@
 module bl_segbuf #(
   parameter int unsigned NUM_CHANNELS = bl_pkg::NUM_CHANNELS
 ) (
-  input  logic                                                        i_clk,
-  input  logic                                                        i_rst_n,
+  input logic i_clk,
+  input logic i_rst_n,
 
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_req,
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_urgent,
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_early,
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_commit,
-  input  logic [NUM_CHANNELS-1:0][                bl_pkg::SEGBUF_BANKS-1:0] i_wr_bank,
+  input  logic [NUM_CHANNELS-1:0][               bl_pkg::SEGBUF_BANKS-1:0] i_wr_bank,
   input  logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_wr_word,
   output logic [NUM_CHANNELS-1:0]                                          o_wr_grant,
 
   input  logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] i_slot_data,
-  input  logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][                        2:0] i_slot_end,
+  input logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][2:0] i_slot_end,
 
   input  logic              [NUM_CHANNELS-1:0]                                        i_desc_push,
   input  bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                                        i_desc,
@@ -21,24 +21,24 @@ module bl_segbuf #(
   output logic              [NUM_CHANNELS-1:0][                                  1:0] o_desc_free,
   output logic              [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS):0] o_region_head,
 
-  output logic [NUM_CHANNELS-1:0]                                     o_desc_valid,
-  output bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                        o_desc_head,
+  output logic [NUM_CHANNELS-1:0] o_desc_valid,
+  output bl_pkg::seg_desc_t [NUM_CHANNELS-1:0] o_desc_head,
   output logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_desc_word,
-  input  logic [NUM_CHANNELS-1:0]                                     i_desc_pop,
+  input logic [NUM_CHANNELS-1:0] i_desc_pop,
 
-  input  logic                                                        i_rd_push,
-  input  logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                     i_rd_push_channel,
-  input  logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0]              i_rd_push_word,
-  input  logic [bl_pkg::SEG_LEN_WIDTH-1:0]                            i_rd_push_len,
-  input  logic                                                        i_rd_push_discard,
-  input  logic [bl_pkg::RD_TAG_WIDTH-1:0]                             i_rd_push_tag,
-  output logic                                                        o_rd_push_ready,
-  output logic                                                        o_rd_idle,
-  output logic [bl_pkg::SEGBUF_BANKS-1:0]                             o_rd_valid,
-  output logic [bl_pkg::SEGBUF_BANKS-1:0][63:0]                       o_rd_data,
-  output logic [bl_pkg::SEGBUF_BANKS-1:0][bl_pkg::RD_TAG_WIDTH-1:0]   o_rd_tag,
-  output logic [bl_pkg::SEGBUF_BANKS-1:0][2:0]                        o_rd_word,
-  output logic [bl_pkg::SEGBUF_BANKS-1:0][3:0]                        o_rd_bytes
+  input logic i_rd_push,
+  input logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0] i_rd_push_channel,
+  input logic [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_rd_push_word,
+  input logic [bl_pkg::SEG_LEN_WIDTH-1:0] i_rd_push_len,
+  input logic i_rd_push_discard,
+  input logic [bl_pkg::RD_TAG_WIDTH-1:0] i_rd_push_tag,
+  output logic o_rd_push_ready,
+  output logic o_rd_idle,
+  output logic [bl_pkg::SEGBUF_BANKS-1:0] o_rd_valid,
+  output logic [bl_pkg::SEGBUF_BANKS-1:0][63:0] o_rd_data,
+  output logic [bl_pkg::SEGBUF_BANKS-1:0][bl_pkg::RD_TAG_WIDTH-1:0] o_rd_tag,
+  output logic [bl_pkg::SEGBUF_BANKS-1:0][2:0] o_rd_word,
+  output logic [bl_pkg::SEGBUF_BANKS-1:0][3:0] o_rd_bytes
 );
 
   import bl_pkg::*;
@@ -52,20 +52,20 @@ module bl_segbuf #(
   localparam int unsigned WORD_BYTES = WORD_BITS / 8;
   localparam int unsigned BYTE_WIDTH = $clog2(WORD_BYTES);
 
-  logic [NUM_CHANNELS-1:0][HEAD_WIDTH-1:0] desc_tail;
-  logic [NUM_CHANNELS-1:0]                 queue_valid;
-  logic [SEGBUF_BANKS-1:0]                 bank_rd_en;
-  logic [SEGBUF_BANKS-1:0][ ROW_WIDTH-1:0] bank_rd_addr;
-  logic [SEGBUF_BANKS-1:0]                 bank_wr_en;
-  logic [SEGBUF_BANKS-1:0][ ROW_WIDTH-1:0] bank_wr_addr;
-  logic [SEGBUF_BANKS-1:0][ WORD_BITS-1:0] bank_wr_data;
-  logic [SEGBUF_BANKS-1:0][ WORD_BITS-1:0] bank_wr_bits;
+  logic [NUM_CHANNELS-1:0][  HEAD_WIDTH-1:0] desc_tail;
+  logic [NUM_CHANNELS-1:0]                   queue_valid;
+  logic [SEGBUF_BANKS-1:0]                   bank_rd_en;
+  logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] bank_rd_addr;
+  logic [SEGBUF_BANKS-1:0]                   bank_wr_en;
+  logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] bank_wr_addr;
+  logic [SEGBUF_BANKS-1:0][   WORD_BITS-1:0] bank_wr_data;
+  logic [SEGBUF_BANKS-1:0][   WORD_BITS-1:0] bank_wr_bits;
 
   // write arbiters, one per bank
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_req;
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_grant;
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] select_r;
-  logic [SEGBUF_BANKS-1:0][ ROW_WIDTH-1:0]   addr_nxt;
+  logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] addr_nxt;
 
   always_comb begin
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
@@ -103,8 +103,7 @@ module bl_segbuf #(
       addr_nxt[b] = '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (bank_grant[b][c]) begin
-          addr_nxt[b] = addr_nxt[b]
-              | {CHANNEL_WIDTH'(c), i_wr_word[c][WORD_WIDTH-1:BANK_WIDTH]};
+          addr_nxt[b] = addr_nxt[b] | {CHANNEL_WIDTH'(c), i_wr_word[c][WORD_WIDTH-1:BANK_WIDTH]};
         end
       end
     end
@@ -283,8 +282,7 @@ module bl_segbuf #(
     else $error("segbuf: bank %0d selects %b", b, select_r[b]);
 
     a_write_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      (bank_grant[b] & ~bank_req[b]) == '0)
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) (bank_grant[b] & ~bank_req[b]) == '0)
     else $error("segbuf: bank %0d granted without a request", b);
 
     a_read_in_use :

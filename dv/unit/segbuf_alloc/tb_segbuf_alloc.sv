@@ -15,40 +15,40 @@ module tb_segbuf_alloc;
   localparam int SAT_FILL_CYCLES = 2000;
   localparam int SAT_CYCLES = 2000;
 
-  logic                                clk = 1'b0;
-  logic                                rst_n;
+  logic                                      clk = 1'b0;
+  logic                                      rst_n;
 
-  logic      [CHANNELS-1:0]                 wr_req;
-  logic      [CHANNELS-1:0]                 wr_urgent;
-  logic      [CHANNELS-1:0]                 wr_early;
-  logic      [CHANNELS-1:0]                 wr_commit;
-  logic      [CHANNELS-1:0][ BANKS-1:0]      wr_bank;
-  logic      [CHANNELS-1:0][       4:0]      wr_word;
-  logic      [CHANNELS-1:0]                 wr_grant;
-  logic      [CHANNELS-1:0][       1:0][63:0] slot_data;
-  logic      [CHANNELS-1:0][       1:0][ 2:0] slot_end;
-  logic      [CHANNELS-1:0]                 desc_push;
-  seg_desc_t [CHANNELS-1:0]                 desc_in;
-  logic      [CHANNELS-1:0]                 desc_done;
-  logic      [CHANNELS-1:0][      1:0] desc_free;
-  logic      [CHANNELS-1:0][      5:0] region_head;
-  logic      [CHANNELS-1:0]            desc_valid;
-  seg_desc_t [CHANNELS-1:0]            desc_head;
-  logic      [CHANNELS-1:0][      4:0] desc_word;
-  logic      [CHANNELS-1:0]            desc_pop;
-  logic                                rd_push;
-  logic      [         3:0]            rd_push_channel;
-  logic      [         4:0]            rd_push_word;
-  logic      [         5:0]            rd_push_len;
-  logic                                rd_push_discard;
-  logic      [         7:0]            rd_push_tag;
-  logic                                rd_push_ready;
-  logic                                rd_idle;
-  logic      [   BANKS-1:0]            rd_valid;
-  logic      [   BANKS-1:0][     63:0] rd_data;
-  logic      [   BANKS-1:0][      7:0] rd_tag;
-  logic      [   BANKS-1:0][      2:0] rd_word;
-  logic      [   BANKS-1:0][      3:0] rd_bytes;
+  logic      [CHANNELS-1:0]                  wr_req;
+  logic      [CHANNELS-1:0]                  wr_urgent;
+  logic      [CHANNELS-1:0]                  wr_early;
+  logic      [CHANNELS-1:0]                  wr_commit;
+  logic      [CHANNELS-1:0][BANKS-1:0]       wr_bank;
+  logic      [CHANNELS-1:0][      4:0]       wr_word;
+  logic      [CHANNELS-1:0]                  wr_grant;
+  logic      [CHANNELS-1:0][      1:0][63:0] slot_data;
+  logic      [CHANNELS-1:0][      1:0][ 2:0] slot_end;
+  logic      [CHANNELS-1:0]                  desc_push;
+  seg_desc_t [CHANNELS-1:0]                  desc_in;
+  logic      [CHANNELS-1:0]                  desc_done;
+  logic      [CHANNELS-1:0][      1:0]       desc_free;
+  logic      [CHANNELS-1:0][      5:0]       region_head;
+  logic      [CHANNELS-1:0]                  desc_valid;
+  seg_desc_t [CHANNELS-1:0]                  desc_head;
+  logic      [CHANNELS-1:0][      4:0]       desc_word;
+  logic      [CHANNELS-1:0]                  desc_pop;
+  logic                                      rd_push;
+  logic      [         3:0]                  rd_push_channel;
+  logic      [         4:0]                  rd_push_word;
+  logic      [         5:0]                  rd_push_len;
+  logic                                      rd_push_discard;
+  logic      [         7:0]                  rd_push_tag;
+  logic                                      rd_push_ready;
+  logic                                      rd_idle;
+  logic      [   BANKS-1:0]                  rd_valid;
+  logic      [   BANKS-1:0][     63:0]       rd_data;
+  logic      [   BANKS-1:0][      7:0]       rd_tag;
+  logic      [   BANKS-1:0][      2:0]       rd_word;
+  logic      [   BANKS-1:0][      3:0]       rd_bytes;
 
   bl_segbuf #(
     .NUM_CHANNELS(CHANNELS)
@@ -122,66 +122,66 @@ module tb_segbuf_alloc;
   } exp_open_t;
 
   // ingress model; word indices count up without wrapping
-  logic      [7:0] mem            [CHANNELS] [REGION_WORDS] [8];
-  int              seg_start      [CHANNELS];
-  int              seg_len        [CHANNELS];
-  bit              seg_closed     [CHANNELS];
-  bit              seg_sop_next   [CHANNELS];
-  seg_desc_t       seg_desc       [CHANNELS];
-  int              tail_word      [CHANNELS];
-  exp_word_t       word_queue     [CHANNELS] [$];
-  exp_word_t       slot_item      [CHANNELS] [2];
-  bit              slot_loaded    [CHANNELS] [2];
-  int              slot_free_at   [CHANNELS] [2];
-  int              next_request   [CHANNELS];
-  int              written_end    [CHANNELS];
-  int              granted_word   [CHANNELS];
-  bit              granted        [CHANNELS];
-  int              request_wait   [CHANNELS];
-  int              urgent_wait    [CHANNELS];
-  exp_open_t       undone         [CHANNELS] [$];
-  int              ready_model    [CHANNELS];
-  int              arb_last       [BANKS];
+  logic      [7:0] mem               [CHANNELS] [REGION_WORDS] [8];
+  int              seg_start         [CHANNELS];
+  int              seg_len           [CHANNELS];
+  bit              seg_closed        [CHANNELS];
+  bit              seg_sop_next      [CHANNELS];
+  seg_desc_t       seg_desc          [CHANNELS];
+  int              tail_word         [CHANNELS];
+  exp_word_t       word_queue        [CHANNELS] [           $];
+  exp_word_t       slot_item         [CHANNELS] [           2];
+  bit              slot_loaded       [CHANNELS] [           2];
+  int              slot_free_at      [CHANNELS] [           2];
+  int              next_request      [CHANNELS];
+  int              written_end       [CHANNELS];
+  int              granted_word      [CHANNELS];
+  bit              granted           [CHANNELS];
+  int              request_wait      [CHANNELS];
+  int              urgent_wait       [CHANNELS];
+  exp_open_t       undone            [CHANNELS] [           $];
+  int              ready_model       [CHANNELS];
+  int              arb_last          [   BANKS];
 
   // scheduler and transmitter models
-  exp_desc_t             desc_exp          [CHANNELS] [           $];
-  exp_read_t             tx_queue          [       $];
-  exp_read_t             read_exp          [CHANNELS] [           $];
-  int                    read_index        [CHANNELS];
-  int                    channel_event     [CHANNELS];
-  int                    head_seen         [CHANNELS];
-  int                    tag_channel       [     256];
-  int                    next_tag;
+  exp_desc_t       desc_exp          [CHANNELS] [           $];
+  exp_read_t       tx_queue          [       $];
+  exp_read_t       read_exp          [CHANNELS] [           $];
+  int              read_index        [CHANNELS];
+  int              channel_event     [CHANNELS];
+  int              head_seen         [CHANNELS];
+  int              tag_channel       [     256];
+  int              next_tag;
 
   // run control and statistics
-  int                    cycle;
-  int                    seed;
-  bit                    sync_phase;
-  int                    sync_round;
-  int                    sync_len;
-  int                    sync_op;
-  bit                    traffic_on;
-  int                    errors;
-  int                    words_read;
-  int                    reads_done;
-  int                    discards_done;
-  int                    segments_closed;
-  int                    grants_total;
-  int                    sync_grant_cycles;
-  int                    sync_grants;
-  int                    rd_wait_max;
-  int                    busy_cycles;
-  int                    busy_grants;
-  int                    wr_wait_max;
-  int                    words_written;
-  int                    done_late;
-  int                    early_grants;
-  bit                    sat_phase;
-  bit                    sat_hold;
-  bit                    sat_measure;
-  int                    sat_cycles;
-  int                    sat_bytes;
-  int                    burst_count       [       5];
+  int              cycle;
+  int              seed;
+  bit              sync_phase;
+  int              sync_round;
+  int              sync_len;
+  int              sync_op;
+  bit              traffic_on;
+  int              errors;
+  int              words_read;
+  int              reads_done;
+  int              discards_done;
+  int              segments_closed;
+  int              grants_total;
+  int              sync_grant_cycles;
+  int              sync_grants;
+  int              rd_wait_max;
+  int              busy_cycles;
+  int              busy_grants;
+  int              wr_wait_max;
+  int              words_written;
+  int              done_late;
+  int              early_grants;
+  bit              sat_phase;
+  bit              sat_hold;
+  bit              sat_measure;
+  int              sat_cycles;
+  int              sat_bytes;
+  int              burst_count       [       5];
 
   function automatic int words_of(int len);
     return (len + 7) / 8;
@@ -422,7 +422,7 @@ module tb_segbuf_alloc;
       desc_done[c] = 1'b0;
       if (desc_push[c]) begin
         undone[c].push_back('{end_word: seg_start[c] + words_of(int'(desc_in[c].length)),
-                              words: words_of(int'(desc_in[c].length))});
+                            words: words_of(int'(desc_in[c].length))});
       end
       if (undone[c].size() != 0 && written_end[c] >= undone[c][0].end_word) begin
         if (sat_phase || $urandom_range(0, 3) != 0) begin
@@ -500,8 +500,11 @@ module tb_segbuf_alloc;
 
         item = word_queue[c][0];
         slot = item.word % 2;
-        if (slot_loaded[c][slot] || cycle < slot_free_at[c][slot] || !region_room(c, item.word)
-            || !(sat_phase || sync_phase || $urandom_range(0, 3) != 0)) begin
+        if (slot_loaded[c][slot] || cycle < slot_free_at[c][slot] || !region_room(
+            c, item.word
+          ) || !(sat_phase || sync_phase || $urandom_range(
+            0, 3
+          ) != 0)) begin
           break;
         end
         void'(word_queue[c].pop_front());
@@ -586,8 +589,8 @@ module tb_segbuf_alloc;
       if (!wr_req[c]) begin
         wr_urgent[c] = 1'($urandom);
       end else if (!wr_urgent[c] || request_wait[c] == 0) begin
-        wr_urgent[c] = (request_wait[c] >= 8) || ($urandom_range(0, 3) == 0)
-            || (request_wait[c] != 0 && wr_urgent[c]);
+        wr_urgent[c] = (request_wait[c] >= 8) || ($urandom_range(0, 3) == 0) ||
+          (request_wait[c] != 0 && wr_urgent[c]);
       end
       // a port with no word ready may ask early for the bank of its next word
       wr_early[c] = 1'b0;
@@ -614,7 +617,7 @@ module tb_segbuf_alloc;
       any_plain  = 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
         any_urgent |= wr_req[c] && wr_bank[c][b] && wr_urgent[c];
-        any_plain  |= wr_req[c] && wr_bank[c][b] && !wr_early[c];
+        any_plain |= wr_req[c] && wr_bank[c][b] && !wr_early[c];
       end
       expected[b] = -1;
       for (int k = 1; k <= CHANNELS; k++) begin
@@ -640,7 +643,8 @@ module tb_segbuf_alloc;
         want |= expected[b] == c;
       end
       if (wr_grant[c] !== want) begin
-        fail($sformatf("channel %0d: grant %b, round-robin model expects %b", c, wr_grant[c], want));
+        fail($sformatf("channel %0d: grant %b, round-robin model expects %b", c, wr_grant[c], want
+             ));
       end
       if (wr_grant[c] && wr_early[c]) begin
         early_grants++;
@@ -658,8 +662,10 @@ module tb_segbuf_alloc;
           wr_wait_max = request_wait[c];
         end
         if (urgent_wait[c] > WR_BOUND) begin
-          fail($sformatf("channel %0d waited %0d cycles while urgent for bank %b", c,
-                         urgent_wait[c], wr_bank[c]));
+          fail(
+            $sformatf(
+            "channel %0d waited %0d cycles while urgent for bank %b", c, urgent_wait[c], wr_bank[c]
+            ));
         end
       end
     end
@@ -686,8 +692,9 @@ module tb_segbuf_alloc;
   task automatic check_ready();
     for (int c = 0; c < CHANNELS; c++) begin
       if (desc_valid[c] !== (ready_model[c] != 0)) begin
-        fail($sformatf("channel %0d: desc_valid %b with %0d segments done", c, desc_valid[c],
-                       ready_model[c]));
+        fail($sformatf(
+             "channel %0d: desc_valid %b with %0d segments done", c, desc_valid[c], ready_model[c]
+             ));
       end
     end
   endtask
@@ -748,8 +755,9 @@ module tb_segbuf_alloc;
     if (sat_measure && tx_queue.size() != 0) begin
       sat_cycles++;
     end
-    if (tx_queue.size() != 0 && rd_push_ready && !sat_hold
-        && (sat_phase || $urandom_range(0, 4) != 0)) begin
+    if (tx_queue.size() != 0 && rd_push_ready && !sat_hold && (sat_phase || $urandom_range(
+        0, 4
+      ) != 0)) begin
       exp_read_t entry;
 
       entry            = tx_queue.pop_front();
@@ -795,8 +803,9 @@ module tb_segbuf_alloc;
       return 1'b0;
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      if (!channel_idle(c) || undone[c].size() != 0 || desc_exp[c].size() != 0
-          || read_exp[c].size() != 0) begin
+      if (!channel_idle(
+          c
+        ) || undone[c].size() != 0 || desc_exp[c].size() != 0 || read_exp[c].size() != 0) begin
         return 1'b0;
       end
     end
