@@ -207,7 +207,11 @@ select in ``bl_segbuf`` starts at the registered grant.
 
 A synthesis of an earlier version with the early request taken from the byte
 count failed by up to 564 ps from TKEEP to ``TREADY`` and into the arbiters.
-This version has not yet been through static timing analysis.
+With the present structure, ``make synth`` and its post-synthesis timing at
+the slow corner (inputs 1,000 ps into the 2,500 ps cycle, no wire load) leave
+106 ps of slack on the worst ingress path, from TVALID of one port through
+the arbiters to another port's ``TREADY`` register, and 148 ps into the
+arbiter state. No placed or routed timing has been run.
 
 Area
 ----
@@ -235,10 +239,10 @@ Area
      - about 650
      - 60
 
-An ASAP7 mapping of the whole unit by the reference flow came to 28,409 cells
-for an earlier version of 19,025 generic cells, against a budget of 12,500.
-The flow maps each 2:1 stage of the network to about two cells per bit and
-adds buffers on the wide selects. The buffer and the network are the parts
+``make synth`` maps the unit to 23,014 ASAP7 cells (3,008 flops, 256 clock
+gates, about 1,760 buffers), against a budget of 12,500. The flow maps each
+2:1 stage of the network to about two cells per bit and buffers the
+high-fanout fill and select nets. The buffer and the network are the parts
 the plan fixes, so the unit stays above its line.
 
 Assertions

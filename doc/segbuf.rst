@@ -251,8 +251,7 @@ left ungranted for a fourth cycle (a wait counter per entry). The engine is
 
 The bank write selects take most of the unit. Each is a 16-way AND-OR of 67
 bits (data and last byte index), which the generic count prices at two gates
-per input and the ASAP7 mapping at about one cell per input pair. The
-reference flow mapped an earlier version of the unit to 9,246 ASAP7 cells
-against a budget of 4,500. The read allocator and the descriptor queues alone
+per input and the ASAP7 mapping at about one cell per input pair. ``make synth``
+maps the unit to 9,265 ASAP7 cells against a budget of 4,500. The read allocator and the descriptor queues alone
 come to about 5,000 of them, so the unit cannot reach its line with the write
 selects the plan asks for.
