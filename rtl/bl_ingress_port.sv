@@ -94,7 +94,7 @@ module bl_ingress_port #(
     end
   end
 
-  // The control decisions compare the kept-byte count with limits taken
+  // the control decisions compare the kept-byte count with limits taken
   // from registers, so the input port sees only the count and a comparison
   // ahead of the decision logic. The adders feed registers only.
   logic [COUNT_WIDTH-1:0] word_room;
@@ -291,7 +291,7 @@ module bl_ingress_port #(
   logic [PTR_WIDTH-1:0] next_nxt;
   logic [BANK_WIDTH-1:0] bank;
 
-  // With no word waiting, a port that takes a beat asks early for the bank of
+  // with no word waiting, a port that takes a beat asks early for the bank of
   // its open word, at the lowest priority. The grant is used only if the beat
   // completes or closes the word. Only TVALID reaches the arbiters this way,
   // never the byte count.
