@@ -197,9 +197,11 @@ also appear inside a packet after a hold-timer close. A packet whose beats are
 all null arrives as one beat with TKEEP zero and TLAST. Egress beat boundaries need not match ingress beat
 boundaries. A stalled egress port (TREADY low) stops only its own channel.
 
-An ingress port drops ``o_s_axis_tready`` only when its channel's share of
-the segment buffer (256 bytes) or its descriptor queue (two closed segments)
-is full. Each port accepts one beat per cycle when it has room.
+An ingress port drops ``o_s_axis_tready`` when its own 16-byte buffer
+cannot take a full beat because words are still waiting for their bank
+writes, or when its channel's share of the segment buffer (256 bytes) or its
+descriptor queue (two closed segments) is full. Each port accepts one beat
+per cycle when it has room.
 
 Ingress data is cut into segments of up to 56 data bytes. A segment closes at
 TLAST, when it reaches 56 bytes, or when the hold timer expires

@@ -33,29 +33,12 @@ after the last word of segment ``n``.
 Ingress to segment buffer
 -------------------------
 
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - meaning
-   * - ``wr_req[c]``, ``wr_banks[c]``
-     - port ``c`` has a lane operation ready that writes the banks set in
-       ``wr_banks``. Both are registered in ``bl_ingress``.
-   * - ``wr_grant[c]``, ``wr_lane[c]``
-     - combinational answer in the same cycle. A granted port performs its
-       operation on lane ``wr_lane``. No bank is granted twice and no lane is
-       given to two ports in one cycle.
-   * - ``bank_wr_*[b]``
-     - one masked write per bank per cycle (row address, data, byte mask).
-   * - ``desc_push[c]``, ``desc[c]``
-     - a closed segment of channel ``c``. It is pushed no earlier than the
-       cycle of the segment's last bank write.
-   * - ``desc_free[c]``
-     - free entries in channel ``c``'s descriptor queue (0 to 2), registered.
-       A push in the same cycle as the value is sampled must be allowed for.
-   * - ``region_head[c]``
-     - channel ``c``'s read pointer in words, with a wrap bit (6 bits). Words
-       from ``region_head`` up to the ingress tail are in use.
+Each ingress port asks for the bank of its waiting word and writes it with a
+byte mask when its bank's round-robin arbiter in ``bl_segbuf`` grants it. The
+granted port's word reaches the bank through one one-hot select per bank. A
+closed segment becomes a descriptor that ``bl_segbuf`` shows to the scheduler
+only after the segment's last word is written. The signals are listed in
+``ingress.rst`` (Word writes).
 
 Segment buffer to scheduler
 ---------------------------
