@@ -15,12 +15,12 @@ with the scheduler in ``sched.rst``.
 
 Each property module also carries its properties and environment rules as
 concurrent assertions outside ``FORMAL``. ``make formal-sim``, which ``make
-formal`` runs, simulates the ``rd_alloc`` and ``sched_credit`` modules under
-Verilator with ``--assert``, driven by ``formal/tb_rd_alloc.sv`` and
-``formal/tb_sched_credit.sv``. Their inputs are drawn at random on seeds 1 to
-4 within the environment rules, for 20,000 cycles each, and an assumption
-that fires fails the run. The go-back-N module is only elaborated by
-Verilator, with no simulation driving it.
+formal`` runs, simulates all three modules under Verilator with ``--assert``,
+driven by ``formal/tb_rd_alloc.sv``, ``formal/tb_sched_credit.sv`` and
+``formal/tb_gbn.sv``. Their inputs are drawn at random on seeds 1 to 4 within
+the environment rules, for 20,000 cycles each (40,000 for go-back-N), and an
+assumption that fires fails the run. A run also fails when its stimulus did
+not reach the cases the testbench counts.
 
 Go-back-N transmit state
 ------------------------
@@ -107,9 +107,13 @@ acknowledged within 20 cycles of becoming the base or of the end of errors,
 so every outstanding flit is acknowledged within 80.
 
 The same properties, and the environment rules as assumptions, are written as
-concurrent assertions in the property module outside ``FORMAL``. Verilator
-elaborates them (``--lint-only --assert``) but no simulation drives the module
-yet.
+concurrent assertions in the property module outside ``FORMAL``, and
+``formal/tb_gbn.sv`` drives them in simulation. There the progress assumption
+and ``ack_within_bound`` apply in every run, so the testbench keeps to the
+progress settings: ``TIMEOUT_MAX`` 1, ``BOUND`` 20, a timeout of 0 or 1 and a
+limit from 1 to 15, drawn per instance and held. Larger timeouts are left to
+the safety proof.
+
 The window and pointer properties are also concurrent assertions in
 ``bl_flit_tx_replay`` itself.
 
@@ -141,6 +145,69 @@ the safety properties, checked with ``abc bmc3`` to depth 24, within 6 cycles.
 A replay that starts from the base plus one fails ``replay_ptr_in_window``,
 and the odd row of a new flit written at the next number instead of its own
 fails ``accepted_odd_tag``.
+
+In ``formal/tb_gbn.sv``, errors end once in a property module and never
+return, so eight instances run side by side, each with its own stimulus. An
+instance keeps ``i_faults`` high until a cycle drawn between 4,000 and 32,000.
+Until then its fault rate (0, 2, 10 or 40 percent for each loss, corruption,
+hold and delayed replay), its load and its ack rate change in phases, and
+retrains and stretches without ``i_link_ready`` become more frequent as the
+fault rate rises. Once quiet, it starts a replay whenever one is ready and
+sends new flits at its load. A run fails unless NAKs, timeouts, replays, limit
+hits, replayed flits and retrains all occur, and every instance accepts flits
+and holds a non-empty window while quiet. The longest stall is the highest
+value ``stall_r`` reached.
+
+.. list-table:: Simulation of the proof properties, eight instances per seed
+   :header-rows: 1
+
+   * - seed
+     - accepted
+     - NAKs
+     - timeouts
+     - replays
+     - limit hits
+     - retrains
+     - longest stall
+   * - 1
+     - 40,631
+     - 1,209
+     - 65,988
+     - 63,363
+     - 3,369
+     - 709
+     - 5
+   * - 2
+     - 43,857
+     - 1,092
+     - 53,174
+     - 45,939
+     - 8,024
+     - 701
+     - 6
+   * - 3
+     - 46,346
+     - 959
+     - 40,464
+     - 37,305
+     - 3,879
+     - 592
+     - 9
+   * - 4
+     - 43,662
+     - 1,226
+     - 58,477
+     - 49,114
+     - 10,185
+     - 731
+     - 5
+
+Timeouts outnumber NAKs because a timeout of 0 or 1 expires before most
+acks can return. The longest quiet stall seen, 9 cycles, is well inside the
+bound of 20, in runs far longer than the proof depth. Two faults planted by
+hand in a copy of ``bl_flit_tx_replay`` were caught on seed 1. A replay from
+the base plus one fails ``replay_ptr_in_window``, and a replay count that is
+not cleared on a limit hit fails ``ack_within_bound``.
 
 Not covered
 -----------

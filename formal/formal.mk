@@ -15,7 +15,7 @@ $(FORMAL_TARGETS): formal-%:
 
 # the proof properties as concurrent SVA, driven by random legal stimulus in
 # Verilator; a firing assumption fails the run as an assertion does
-FORMAL_SIMS := sched_credit rd_alloc
+FORMAL_SIMS := sched_credit rd_alloc gbn
 FORMAL_SIM_TARGETS := $(addprefix formal-sim-,$(FORMAL_SIMS))
 FORMAL_SIM_OUT = $(abspath $(BUILD))/formal/sim
 FORMAL_SIM_SEEDS := 1 2 3 4
@@ -23,6 +23,8 @@ SIM_FILES_sched_credit := rtl/bl_pkg.sv rtl/bl_clock_gate.sv rtl/bl_sched_pool.s
   rtl/bl_sched_stage.sv formal/bl_sched_credit_props.sv formal/tb_sched_credit.sv
 SIM_FILES_rd_alloc := rtl/bl_pkg.sv rtl/bl_segbuf_rd_alloc.sv formal/bl_rd_alloc_props.sv \
   formal/tb_rd_alloc.sv
+SIM_FILES_gbn := rtl/bl_pkg.sv rtl/bl_ram_1rw.sv rtl/bl_flit_tx_replay.sv formal/bl_gbn_props.sv \
+  formal/tb_gbn.sv
 
 .PHONY: formal-sim $(FORMAL_SIM_TARGETS)
 
