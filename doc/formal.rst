@@ -43,7 +43,7 @@ of the module.
        replay needs ``o_replay_ready``. ``i_data_beat1`` follows every new
        flit and never a replay.
    * - payload
-     - ``i_half`` is free. Bits 0 and 223 of each half are the flit's tag,
+     - ``i_row`` is free. Bits 32 and 223 of each row are the flit's tag,
        and the tags and piece count written for every sequence number are
        kept in the property module.
    * - forward channel
