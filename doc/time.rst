@@ -102,9 +102,12 @@ cycle of ``i_time_valid`` (low 8 bits) plus 14.
      - low half minus ``FRAME_PERIOD``, then minus half of it
      - the two carries give the drop check
 
-The accumulator, the own measurement, ``o_time_offset`` and ``LINK_DELAY``
-are each loaded through a clock gate. The own measurement is written whole in
-step 1, so a TIME flit sent in any cycle carries one consistent value.
+The step table picks the two adder operands from eight and fourteen sources
+through one-hot AND-OR selects, which map to fewer cells than index
+multiplexers. The accumulator, the own measurement, ``o_time_offset`` and
+``LINK_DELAY`` are each loaded through a clock gate. The own measurement is
+written whole in step 1, so a TIME flit sent in any cycle carries one
+consistent value.
 
 The countdown takes its value from the cycle after step 13, so a target
 ``lag`` cycles after the capture time lands on a countdown of zero. Because
@@ -117,11 +120,12 @@ Pulse generation
 The pulse comes from a 34-bit signed countdown of the cycles left to the next
 target. Each cycle it falls by one, and when it is zero or negative it is
 advanced by ``FRAME_PERIOD - 1`` instead, which moves the target on by one
-period. ``FRAME_PERIOD - 1`` is registered from the configuration. The zero
-flag is registered from the next value, so the pulse is decoded from flops
-only. A pulse in the cycle after a pulse is suppressed, which can only happen
-when a new schedule lands one cycle after the old one. A countdown that is
-negative after loading (a target already passed) catches up by one period
+period. ``FRAME_PERIOD - 1`` is registered from the configuration, and one
+34-bit adder makes both moves by adding either all ones or that value. The
+zero flag is registered from the next value, so the pulse is decoded from
+flops only. A pulse in the cycle after a pulse is suppressed, which can only
+happen when a new schedule lands one cycle after the old one. A countdown that
+is negative after loading (a target already passed) catches up by one period
 per cycle without pulsing.
 
 A load replaces the countdown only when the 64-bit lead fits in 34 bits.

@@ -69,13 +69,26 @@ pointers and the peer's tunnel option only, and it may fall without a pop
 when that request is withdrawn.
 
 A received response is compared in the cycle it arrives, against the match
-count and the write bit of the entry at match, and only while match is behind send. Every
-entry has a 16-bit down counter loaded with ``cfg.tunnel_timeout`` when the
-access is queued, and only the counter of the entry at match is checked. When
-it is zero the access ends. If that entry was not sent, send moves on with
-match, which withdraws the request. A response takes priority over the
-expiry in the same cycle, and a pop in the expiry cycle makes the request
-count as sent.
+count and the write bit of the entry at match, and only while match is behind
+send.
+
+The timers share one free-running 18-bit cycle count. When an access is
+queued, its entry stores the count at which a timer loaded with
+``cfg.tunnel_timeout`` would reach zero, so the entry holds a deadline and
+needs no counter of its own. Only the entry at match is checked, and its
+access ends once the count has reached the deadline, which is read from the
+sign of one 18-bit subtraction. The count is two bits wider than the timeout
+because an entry can become the match entry up to one full timeout after its
+deadline (when the timeout was lowered while older accesses waited), and it
+must still read as expired then. If the entry that ends was not sent, send
+moves on with match, which withdraws the request. A response takes priority
+over the expiry in the same cycle, and a pop in the expiry cycle makes the
+request count as sent.
+
+The entries at send, match and head are read through one-hot AND-OR selects
+decoded from the low pointer bits, which map to fewer cells than index
+multiplexers. The manager side reads its queue head and its head response
+slot the same way.
 
 The entry at head is moved into the B or R output register when that
 register is empty or being taken, so B and R are both registered. Both
@@ -148,6 +161,9 @@ Assertions
    * - ``bl_tunnel_axil_sub``
      - at most four accesses are reserved or queued, and the four pointers
        keep their order
+   * - ``bl_tunnel_axil_sub``
+     - the entry at match is never more than 2^16 + 1 cycles past its
+       deadline, so the 18-bit count cannot alias
    * - ``bl_tunnel_axil_sub``
      - no access is queued into a full table, or in a cycle in which a
        response completes one, and no request is popped while none is

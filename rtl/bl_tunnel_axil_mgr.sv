@@ -78,7 +78,18 @@ module bl_tunnel_axil_mgr #(
   assign queue_empty = queue_rd_r == queue_wr_r;
   assign queue_full = (queue_wr_r - queue_rd_r) == POINTER_WIDTH'(DEPTH);
   assign push = i_req_valid && !i_flush && !queue_full;
-  assign head_req = queue[queue_rd_r[INDEX_WIDTH-1:0]];
+  // one-hot and-or selects map much smaller than binary trees
+  logic [DEPTH-1:0] queue_select;
+
+  always_comb begin
+    queue_select = '0;
+    queue_select[queue_rd_r[INDEX_WIDTH-1:0]] = 1'b1;
+    head_req = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      head_req = head_req | (queue[i] & {REQ_WIDTH{queue_select[i]}});
+    end
+  end
+
   assign head_write = head_req[REQ_WRITE_BIT];
 
   for (genvar i = 0; i < DEPTH; i++) begin : g_queue
@@ -309,21 +320,44 @@ module bl_tunnel_axil_mgr #(
   end
 
   // response segments
-  assign slot_ready = slot_head_r != slot_tail_r && slot_filled_r[slot_head_index];
-  assign slot_drop = slot_ready && slot_discard_r[slot_head_index];
-  assign o_rsp_valid = slot_ready && !slot_discard_r[slot_head_index] && !i_flush;
+  logic [DEPTH-1:0] slot_select;
+  logic head_filled;
+  logic head_discard;
+  logic head_slot_write;
+  logic [TAG_WIDTH-1:0] head_tag;
+  logic [1:0] head_resp;
+  logic [DATA_WIDTH-1:0] head_data;
+
+  always_comb begin
+    slot_select = '0;
+    slot_select[slot_head_index] = 1'b1;
+    head_filled = |(slot_filled_r & slot_select);
+    head_discard = |(slot_discard_r & slot_select);
+    head_slot_write = |(slot_write & slot_select);
+    head_tag = '0;
+    head_resp = '0;
+    head_data = '0;
+    for (int i = 0; i < DEPTH; i++) begin
+      head_tag  = head_tag | (slot_tag[i] & {TAG_WIDTH{slot_select[i]}});
+      head_resp = head_resp | (slot_resp[i] & {2{slot_select[i]}});
+      head_data = head_data | (slot_data[i] & {DATA_WIDTH{slot_select[i]}});
+    end
+  end
+
+  assign slot_ready = slot_head_r != slot_tail_r && head_filled;
+  assign slot_drop = slot_ready && head_discard;
+  assign o_rsp_valid = slot_ready && !head_discard && !i_flush;
   assign slot_pop = slot_drop || (i_rsp_pop && o_rsp_valid);
 
   always_comb begin
     o_rsp_data = '0;
-    o_rsp_data[RSP_TAG_LSB+:TAG_WIDTH] = slot_tag[slot_head_index];
-    o_rsp_data[RSP_CODE_LSB+:2] = slot_resp[slot_head_index];
-    o_rsp_data[RSP_WRITE_BIT] = slot_write[slot_head_index];
-    o_rsp_data[RSP_DATA_LSB+:DATA_WIDTH] =
-        slot_data[slot_head_index] & {DATA_WIDTH{!slot_write[slot_head_index]}};
+    o_rsp_data[RSP_TAG_LSB+:TAG_WIDTH] = head_tag;
+    o_rsp_data[RSP_CODE_LSB+:2] = head_resp;
+    o_rsp_data[RSP_WRITE_BIT] = head_slot_write;
+    o_rsp_data[RSP_DATA_LSB+:DATA_WIDTH] = head_data & {DATA_WIDTH{!head_slot_write}};
   end
 
-  assign o_rsp_len = slot_write[slot_head_index] ? WRITE_RSP_LEN : READ_RSP_LEN;
+  assign o_rsp_len = head_slot_write ? WRITE_RSP_LEN : READ_RSP_LEN;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin

@@ -48,6 +48,7 @@ module bl_tunnel_axil_sub #(
   localparam int unsigned POINTER_WIDTH = INDEX_WIDTH + 1;
   localparam int unsigned TAG_WIDTH = TUNNEL_TAG_WIDTH;
   localparam int unsigned TIMER_WIDTH = 16;
+  localparam int unsigned CLOCK_WIDTH = TIMER_WIDTH + 2;
   localparam int unsigned ADDR_WIDTH = AXIL_ADDR_WIDTH;
   localparam int unsigned DATA_WIDTH = AXIL_DATA_WIDTH;
   localparam int unsigned STRB_WIDTH = AXIL_STRB_WIDTH;
@@ -109,7 +110,7 @@ module bl_tunnel_axil_sub #(
   logic [OUTSTANDING-1:0][ADDR_WIDTH-1:0] entry_addr;
   logic [OUTSTANDING-1:0][DATA_WIDTH-1:0] entry_data;
   logic [OUTSTANDING-1:0][1:0] entry_resp;
-  logic [OUTSTANDING-1:0][TIMER_WIDTH-1:0] timer_r;
+  logic [OUTSTANDING-1:0][CLOCK_WIDTH-1:0] entry_deadline;
 
   logic [POINTER_WIDTH-1:0] used;
   logic table_full;
@@ -252,6 +253,23 @@ module bl_tunnel_axil_sub #(
   assign result_data = rsp_hit ? rsp_rdata : (enq_write ? w_data_r : '0);
   assign result_resp = rsp_hit ? rsp_code : RESP_SLVERR;
 
+  // Each entry keeps the count at which its timer would reach zero. The count is
+  // two bits wider than the timeout, so an entry that waited behind an older one
+  // past its deadline still reads as expired.
+  logic [CLOCK_WIDTH-1:0] clock_r;
+  logic [CLOCK_WIDTH-1:0] deadline;
+  logic [CLOCK_WIDTH-1:0] overdue;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      clock_r <= '0;
+    end else begin
+      clock_r <= clock_r + CLOCK_WIDTH'(1);
+    end
+  end
+
+  assign deadline = clock_r + CLOCK_WIDTH'(i_timeout) + CLOCK_WIDTH'(1);
+
   for (genvar i = 0; i < OUTSTANDING; i++) begin : g_entry
     logic load;
     logic result;
@@ -263,6 +281,7 @@ module bl_tunnel_axil_sub #(
     logic [ADDR_WIDTH-1:0] addr_r;
     logic [DATA_WIDTH-1:0] data_r;
     logic [1:0] resp_r;
+    logic [CLOCK_WIDTH-1:0] deadline_r;
 
     assign load   = enq && tail_index == INDEX_WIDTH'(i);
     assign result = load || (rsp_hit && match_index == INDEX_WIDTH'(i));
@@ -286,6 +305,7 @@ module bl_tunnel_axil_sub #(
       prot_r  <= enq_write ? aw_prot_r : ar_prot_r;
       strb_r  <= enq_write ? w_strb_r : '0;
       addr_r  <= enq_write ? aw_addr_r : ar_addr_r;
+      deadline_r <= deadline;
     end
 
     always_ff @(posedge result_gclk) begin
@@ -294,23 +314,58 @@ module bl_tunnel_axil_sub #(
     end
 
     assign entry_write[i] = write_r;
-    assign entry_prot[i]  = prot_r;
-    assign entry_strb[i]  = strb_r;
-    assign entry_addr[i]  = addr_r;
-    assign entry_data[i]  = data_r;
-    assign entry_resp[i]  = resp_r;
+    assign entry_prot[i] = prot_r;
+    assign entry_strb[i] = strb_r;
+    assign entry_addr[i] = addr_r;
+    assign entry_data[i] = data_r;
+    assign entry_resp[i] = resp_r;
+    assign entry_deadline[i] = deadline_r;
   end
 
-  // access timers
-  always_ff @(posedge i_clk) begin
+  // entries at send, match and head, through one-hot and-or selects
+  logic [OUTSTANDING-1:0] send_select;
+  logic [OUTSTANDING-1:0] match_select;
+  logic [OUTSTANDING-1:0] head_select;
+
+  always_comb begin
+    send_select = '0;
+    send_select[send_index] = 1'b1;
+    match_select = '0;
+    match_select[match_index] = 1'b1;
+    head_select = '0;
+    head_select[head_index] = 1'b1;
+  end
+
+  logic send_write;
+  logic [2:0] send_prot;
+  logic [STRB_WIDTH-1:0] send_strb;
+  logic [ADDR_WIDTH-1:0] send_addr;
+  logic [DATA_WIDTH-1:0] send_data;
+  logic match_write;
+  logic [CLOCK_WIDTH-1:0] match_deadline;
+  logic head_write;
+  logic [1:0] head_resp;
+  logic [DATA_WIDTH-1:0] head_data;
+
+  always_comb begin
+    send_write = |(entry_write & send_select);
+    match_write = |(entry_write & match_select);
+    head_write = |(entry_write & head_select);
+    send_prot = '0;
+    send_strb = '0;
+    send_addr = '0;
+    send_data = '0;
+    match_deadline = '0;
+    head_resp = '0;
+    head_data = '0;
     for (int i = 0; i < OUTSTANDING; i++) begin
-      if (!i_rst_n) begin
-        timer_r[i] <= '0;
-      end else if (enq && tail_index == INDEX_WIDTH'(i)) begin
-        timer_r[i] <= i_timeout;
-      end else if (timer_r[i] != '0) begin
-        timer_r[i] <= timer_r[i] - TIMER_WIDTH'(1);
-      end
+      send_prot = send_prot | (entry_prot[i] & {3{send_select[i]}});
+      send_strb = send_strb | (entry_strb[i] & {STRB_WIDTH{send_select[i]}});
+      send_addr = send_addr | (entry_addr[i] & {ADDR_WIDTH{send_select[i]}});
+      send_data = send_data | (entry_data[i] & {DATA_WIDTH{send_select[i]}});
+      match_deadline = match_deadline | (entry_deadline[i] & {CLOCK_WIDTH{match_select[i]}});
+      head_resp = head_resp | (entry_resp[i] & {2{head_select[i]}});
+      head_data = head_data | (entry_data[i] & {DATA_WIDTH{head_select[i]}});
     end
   end
 
@@ -318,14 +373,14 @@ module bl_tunnel_axil_sub #(
   always_comb begin
     o_req_data = '0;
     o_req_data[REQ_TAG_LSB+:TAG_WIDTH] = send_r;
-    o_req_data[REQ_WRITE_BIT] = entry_write[send_index];
-    o_req_data[REQ_PROT_LSB+:3] = entry_prot[send_index];
-    o_req_data[REQ_STRB_LSB+:STRB_WIDTH] = entry_strb[send_index];
-    o_req_data[REQ_ADDR_LSB+:ADDR_WIDTH] = entry_addr[send_index];
-    o_req_data[REQ_DATA_LSB+:DATA_WIDTH] = entry_data[send_index];
+    o_req_data[REQ_WRITE_BIT] = send_write;
+    o_req_data[REQ_PROT_LSB+:3] = send_prot;
+    o_req_data[REQ_STRB_LSB+:STRB_WIDTH] = send_strb;
+    o_req_data[REQ_ADDR_LSB+:ADDR_WIDTH] = send_addr;
+    o_req_data[REQ_DATA_LSB+:DATA_WIDTH] = send_data;
   end
 
-  assign o_req_len = entry_write[send_index] ? WRITE_REQ_LEN : READ_REQ_LEN;
+  assign o_req_len = send_write ? WRITE_REQ_LEN : READ_REQ_LEN;
   assign o_req_valid = send_low != tail_low && !i_refuse;
   assign pop = i_req_pop && o_req_valid;
 
@@ -335,11 +390,12 @@ module bl_tunnel_axil_sub #(
   assign outstanding = match_low != tail_low;
 
   assign rsp_hit = i_rsp_valid && pending && !flush_all
-      && rsp_tag == match_r && rsp_write == entry_write[match_index];
+      && rsp_tag == match_r && rsp_write == match_write;
   assign rsp_stale = i_rsp_valid && !rsp_hit;
 
   // a request popped in its last cycle counts as sent and expires one cycle later
-  assign expire = outstanding && timer_r[match_index] == '0 && !rsp_hit && !flush_all
+  assign overdue = clock_r - match_deadline;
+  assign expire = outstanding && !overdue[CLOCK_WIDTH-1] && !rsp_hit && !flush_all
       && !(!pending && pop);
   assign withdraw = expire && !pending;
 
@@ -365,8 +421,8 @@ module bl_tunnel_axil_sub #(
 
   // completion in order on B or R
   assign head_done = head_r != match_low;
-  assign b_load = head_done && entry_write[head_index] && (!bvalid_r || i_s_axil_bready);
-  assign r_load = head_done && !entry_write[head_index] && (!rvalid_r || i_s_axil_rready);
+  assign b_load = head_done && head_write && (!bvalid_r || i_s_axil_bready);
+  assign r_load = head_done && !head_write && (!rvalid_r || i_s_axil_rready);
   assign head_nxt = head_r + POINTER_WIDTH'(b_load || r_load);
 
   always_ff @(posedge i_clk) begin
@@ -411,12 +467,12 @@ module bl_tunnel_axil_sub #(
   );
 
   always_ff @(posedge b_gclk) begin
-    bresp_r <= entry_resp[head_index];
+    bresp_r <= head_resp;
   end
 
   always_ff @(posedge r_gclk) begin
-    rresp_r <= entry_resp[head_index];
-    rdata_r <= entry_data[head_index];
+    rresp_r <= head_resp;
+    rdata_r <= head_data;
   end
 
   assign o_s_axil_bvalid = bvalid_r && i_rst_n;
@@ -486,6 +542,12 @@ module bl_tunnel_axil_sub #(
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enq && rsp_hit))
   else $error("bl_tunnel_axil_sub: access queued in the cycle a response completes one");
+
+  // an entry reaches match at most one timeout and two cycles past its deadline
+  a_deadline_window :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    outstanding |-> overdue[CLOCK_WIDTH-1] || overdue <= CLOCK_WIDTH'((1 << TIMER_WIDTH) + 1))
+  else $error("bl_tunnel_axil_sub: access deadline out of the count window");
 
   a_enq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> !table_full)

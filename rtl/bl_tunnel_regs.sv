@@ -187,12 +187,30 @@ module bl_tunnel_regs #(
     end
   end
 
+  // per-channel and counter fields are read through one-hot and-or selects
+  logic [MAX_CHANNELS-1:0] channel_select;
+  logic [NUM_COUNTERS-1:0] counter_select;
+  logic [RESERVE_WIDTH-1:0] reserve_current;
+  logic [COUNT_WIDTH-1:0] count_current;
+
+  always_comb begin
+    channel_select = '0;
+    channel_select[channel] = 1'b1;
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      counter_select[k] = counter_index == 4'(k);
+    end
+  end
+
   always_comb begin
     rate_current = '0;
+    reserve_current = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      if (channel == CHANNEL_WIDTH'(ch)) begin
-        rate_current = i_rate[ch];
-      end
+      rate_current = rate_current | (i_rate[ch] & {RATE_WIDTH{channel_select[ch]}});
+      reserve_current = reserve_current | (reserve[ch] & {RESERVE_WIDTH{channel_select[ch]}});
+    end
+    count_current = '0;
+    for (int k = 0; k < NUM_COUNTERS; k++) begin
+      count_current = count_current | (count[k] & {COUNT_WIDTH{counter_select[k]}});
     end
   end
 
@@ -246,13 +264,9 @@ module bl_tunnel_regs #(
         if (sel_rate) begin
           rdata[RATE_WIDTH-1:0] = rate_current;
         end else if (sel_reserve) begin
-          rdata[RESERVE_WIDTH-1:0] = reserve[channel];
+          rdata[RESERVE_WIDTH-1:0] = reserve_current;
         end else if (sel_counter) begin
-          for (int k = 0; k < NUM_COUNTERS; k++) begin
-            if (counter_index == 4'(k)) begin
-              rdata[COUNT_WIDTH-1:0] = count[k];
-            end
-          end
+          rdata[COUNT_WIDTH-1:0] = count_current;
         end
       end
     endcase

@@ -57,6 +57,9 @@ module bl_tunnel_time (
   localparam logic [LAG_WIDTH-1:0] LOAD_STEPS = LAG_WIDTH'(STEP_REMAIN_HI) + 1'b1;
 
   // operand sources
+  localparam int unsigned X_SOURCES = 8;
+  localparam int unsigned Y_SOURCES = 14;
+
   typedef enum logic [2:0] {
     X_STAMP_LO,
     X_STAMP_HI,
@@ -287,8 +290,10 @@ module bl_tunnel_time (
   assign carry_in = high ? carry_r : subtract && step != STEP_MEASURE_LO && step != STEP_HALF;
 
   // operands
-  logic [7:0][HALF-1:0] x_leaf;
-  logic [13:0][HALF-1:0] y_leaf;
+  logic [X_SOURCES-1:0][HALF-1:0] x_leaf;
+  logic [Y_SOURCES-1:0][HALF-1:0] y_leaf;
+  logic [X_SOURCES-1:0] x_select;
+  logic [Y_SOURCES-1:0] y_select;
   logic [HALF-1:0] acc_lo_r;
   logic [HALF-1:0] acc_hi_r;
   logic extend_sign;
@@ -330,9 +335,26 @@ module bl_tunnel_time (
     y_leaf[Y_PERIOD_HALF] = {1'b0, i_frame_period[HALF-1:1]};
   end
 
-  assign x   = x_leaf[x_source];
-  assign y   = y_leaf[y_source] ^ {HALF{subtract}};
-  assign sum = {1'b0, x} + {1'b0, y} + (HALF + 1)'(carry_in);
+  // one-hot and-or selects map much smaller than binary trees
+  always_comb begin
+    x_select = '0;
+    x_select[x_source] = 1'b1;
+    y_select = '0;
+    y_select[y_source] = 1'b1;
+  end
+
+  always_comb begin
+    x = '0;
+    for (int k = 0; k < X_SOURCES; k++) begin
+      x = x | (x_leaf[k] & {HALF{x_select[k]}});
+    end
+    y = '0;
+    for (int k = 0; k < Y_SOURCES; k++) begin
+      y = y | (y_leaf[k] & {HALF{y_select[k]}});
+    end
+  end
+
+  assign sum = {1'b0, x} + {1'b0, y ^ {HALF{subtract}}} + (HALF + 1)'(carry_in);
 
   always_ff @(posedge i_clk) begin
     carry_r <= sum[HALF];
@@ -471,15 +493,11 @@ module bl_tunnel_time (
     period_step_r <= i_frame_period - 1'b1;
   end
 
-  always_comb begin
-    if (load) begin
-      remain_nxt = remain_full;
-    end else if (due_r || remain_r[REMAIN_WIDTH-1]) begin
-      remain_nxt = remain_r + REMAIN_WIDTH'(period_step_r);
-    end else begin
-      remain_nxt = remain_r - 1'b1;
-    end
-  end
+  // one adder takes the countdown either one cycle or one period minus a cycle on
+  logic [REMAIN_WIDTH-1:0] remain_step;
+
+  assign remain_step = (due_r || remain_r[REMAIN_WIDTH-1]) ? REMAIN_WIDTH'(period_step_r) : '1;
+  assign remain_nxt = load ? remain_full : remain_r + remain_step;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
