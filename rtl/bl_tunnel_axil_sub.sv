@@ -302,9 +302,9 @@ module bl_tunnel_axil_sub #(
 
     always_ff @(posedge load_gclk) begin
       write_r <= enq_write;
-      prot_r  <= enq_write ? aw_prot_r : ar_prot_r;
-      strb_r  <= enq_write ? w_strb_r : '0;
-      addr_r  <= enq_write ? aw_addr_r : ar_addr_r;
+      prot_r <= enq_write ? aw_prot_r : ar_prot_r;
+      strb_r <= enq_write ? w_strb_r : '0;
+      addr_r <= enq_write ? aw_addr_r : ar_addr_r;
       deadline_r <= deadline;
     end
 

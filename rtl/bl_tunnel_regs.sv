@@ -188,10 +188,10 @@ module bl_tunnel_regs #(
   end
 
   // per-channel and counter fields are read through one-hot and-or selects
-  logic [MAX_CHANNELS-1:0] channel_select;
-  logic [NUM_COUNTERS-1:0] counter_select;
+  logic [ MAX_CHANNELS-1:0] channel_select;
+  logic [ NUM_COUNTERS-1:0] counter_select;
   logic [RESERVE_WIDTH-1:0] reserve_current;
-  logic [COUNT_WIDTH-1:0] count_current;
+  logic [  COUNT_WIDTH-1:0] count_current;
 
   always_comb begin
     channel_select = '0;

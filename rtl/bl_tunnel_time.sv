@@ -497,7 +497,7 @@ module bl_tunnel_time (
   logic [REMAIN_WIDTH-1:0] remain_step;
 
   assign remain_step = (due_r || remain_r[REMAIN_WIDTH-1]) ? REMAIN_WIDTH'(period_step_r) : '1;
-  assign remain_nxt = load ? remain_full : remain_r + remain_step;
+  assign remain_nxt  = load ? remain_full : remain_r + remain_step;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
