@@ -86,9 +86,8 @@ over the expiry in the same cycle, and a pop in the expiry cycle makes the
 request count as sent.
 
 The entries at send, match and head are read through one-hot AND-OR selects
-decoded from the low pointer bits, which map to fewer cells than index
-multiplexers. The manager side reads its queue head and its head response
-slot the same way.
+decoded from the low pointer bits. The manager side reads its queue head and
+its head response slot the same way.
 
 The entry at head is moved into the B or R output register when that
 register is empty or being taken, so B and R are both registered. Both

@@ -78,7 +78,7 @@ module bl_tunnel_axil_mgr #(
   assign queue_empty = queue_rd_r == queue_wr_r;
   assign queue_full = (queue_wr_r - queue_rd_r) == POINTER_WIDTH'(DEPTH);
   assign push = i_req_valid && !i_flush && !queue_full;
-  // one-hot and-or selects map much smaller than binary trees
+  // queue head
   logic [DEPTH-1:0] queue_select;
 
   always_comb begin
