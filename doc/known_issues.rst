@@ -9,45 +9,57 @@ place yet, or a weakness found by reasoning. The README carries the same list.
 
    * - issue
      - reason
-   * - 131,252 standard cells against the target of below 40,000
+   * - 107,061 standard cells against the target of below 40,000
        (``make synth``)
-     - The ingress lanes and per-port planners, the transmit assembly ring,
-       the receive buffer's output buffers and lane selects, and the
-       receiver's piece rotation each need several times their budget. No
-       area reduction has been made yet.
-   * - Nine setup endpoints fail by up to 55.6 ps at the slow corner before
-       placement (``make synth``)
-     - The write allocator's priority pointer drives the rotation of all 16
-       requests, and the grant returns into the ingress request registers in
-       the same cycle. The allocator was reworked once (from -1,235 ps) and a
-       second attempt, precomputing both outcomes in every port, was dropped
-       because it cost 5,400 cells and timed worse before buffering. No
-       layout has been run.
-   * - Test ``latency`` fails its check that no paced source ever sees TREADY
-       low
-     - When all 16 paced sources present in the same cycle, every port asks
-       for its two-beat write at once and half of them wait one or two
-       cycles. A third skid entry per port would remove it at about 1,300
-       flops. The worst beat latency, 74 cycles, is within the target.
-   * - Only 5 of the 30 planted faults run in CI
-     - The other 25 need a top-level build each and run with ``make
-       mutants-all``, which has not been run in full. A partial run on an
-       earlier revision found row 4 (a tunnel path of ``bl_sched``) surviving
-       its listed test.
-   * - No proof of credit conservation. The go-back-N progress property is
-       bounded at depth 36
-     - The credit proof spans three units and was not written yet. The
-       progress property did not close by induction within five minutes.
+     - The area revision took the design from 139,445 cells, but every unit
+       is still over its budget (``synthesis.rst``): ``bl_ingress`` 23,020
+       against 12,500, ``bl_segbuf`` 9,431 against 4,500, ``bl_sched`` 4,210
+       against 2,000, ``bl_flit_tx`` 18,807 against 8,000, ``bl_flit_rx``
+       16,441 against 4,200, ``bl_rxbuf`` 25,213 against 5,500, ``bl_link``
+       677 against 500 and ``bl_tunnel`` 9,209 against 2,800 (after two
+       passes). Area-oriented mapping made the design larger.
+   * - The reworked receiver and RX buffer are not in the design
+     - Storing segments at their payload positions, with lanes bound to a
+       port for a segment and one output register per port, cuts about
+       16,000 cells, but it serves one new egress segment per cycle. 16
+       phase-aligned channels then reach 89 to 91 cycles of latency (tests
+       ``sparse_samples``, ``latency`` and ``latency_time``), so that rework
+       is kept out until the serialization is removed.
+   * - Test ``one_channel_rate`` fails
+     - One egress port with TREADY always high takes 0.78 beats per cycle,
+       because the two-entry egress buffers are refilled through the shared
+       lanes. The receiver then holds 34 of the channel's 36 slots and
+       ingress backs up.
+   * - Test ``tunnel_offsets`` fails its coverage of tunnel headers at
+       offsets 1 to 51
+     - The transmitter opens a flit for every tunnel segment, which saves
+       about 700 cells, so only offset 0 occurs on the wire between two
+       instances. The receiver's extraction at the other offsets is checked
+       by the receiver rework's unit testbench, which is not in the design
+       yet.
+   * - One beat per cycle per ingress port holds only while early bank
+       requests are granted
+     - A beat that leaves two words waiting (for example 5 bytes, then a
+       7-byte TLAST beat) drops TREADY for a cycle unless the first word's
+       bank was granted in the same cycle. Only urgent requests have a
+       bounded wait (under 16 cycles), and a plain request becomes urgent at
+       its segment's hold-timer close.
+   * - The scheduler can take about 144 cycles to see returned credit under
+       full load
+     - Idle channels are rescanned one per cycle and the pool estimate lags
+       by up to two sweeps. A channel programmed below 59 bytes per 256
+       cycles gets one segment per visit, which is more than its rate.
+   * - Only 7 of the 30 planted faults run in CI
+     - The rows of ``bl_segbuf``, ``bl_rxbuf`` and ``bl_ingress`` run
+       against their unit testbenches. The other 23 need a top-level build
+       each and run with ``make mutants-all``, which has not been run in
+       full. A partial run on an earlier revision found row 4 (a tunnel path
+       of ``bl_sched``) surviving its listed test.
+   * - The go-back-N progress property is bounded at depth 36
+       (``make formal``)
+     - It did not close by induction within five minutes.
    * - Coverage is not measured
      - The coverage target is not set up yet.
-   * - Low-power idle can hang the link after a lost credit return
-     - The ACK refresh does not run in low power, so if the last ACK carrying
-       a credit return is corrupted just before entry, a peer waiting on that
-       credit never requests low power and the side in low power never
-       resends. Found by reasoning, with no test yet.
-   * - ``LP_CTRL.DELAY`` must be at least the PHY's one-way latency
-     - A shorter delay lets a flit in flight reach a receiver that the
-       low-power acknowledgement has already disabled. Nothing enforces it.
    * - The far side of the register tunnel has no timeout of its own
      - A far subordinate that never answers blocks its slot, and later
        accesses then time out at the near side.
@@ -57,5 +69,13 @@ place yet, or a weakness found by reasoning. The README carries the same list.
    * - ``CNT_TIME_DROPPED`` infers a lost TIME flit from a gap in frame times
      - The receiver does not report the kind of a flit with a bad CRC, so
        several lost TIME flits in a row count as one.
-   * - Design review rows marked open in ``doc/design_review.rst``
-     - Their directed tests are not written yet.
+   * - Far frame pulses must be at least 19 cycles apart
+     - A good TIME flit that arrives within 19 cycles of the previous one
+       replaces it before the shared adder has updated every output.
+   * - A side whose peer never requests low power leaves its request at
+       every send window
+     - While the PHY has not acknowledged, the request drops for a few
+       cycles in every INIT period so that a due ACK refresh can leave.
+   * - The receiver's flit storage bound is checked in simulation only
+     - A peer that broke the piece rule would overflow it and lose a flit
+       without any error count.

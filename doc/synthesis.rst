@@ -117,10 +117,11 @@ endpoints are timed.
 Results
 -------
 
-All figures are from ``make synth`` on the RTL with replay, the register
-tunnel and low-power idle built, before time transfer was added. Setup slack
-is taken at the ``WC`` corner before placement, with ideal clocks and no wire
-parasitics.
+All figures are from ``make synth`` on the full build (replay, the register
+tunnel, time transfer and low-power idle). Setup slack is taken at the ``WC``
+corner before placement, with ideal clocks and no wire parasitics. The
+column "first" is the first full synthesis with every feature built, before
+the area revision.
 
 .. list-table:: Standard cells by unit (SRAM macros excluded)
    :header-rows: 1
@@ -129,66 +130,110 @@ parasitics.
      - cells
      - flops
      - budget
+     - first
      - SRAM macros
    * - ``bl_ingress``
-     - 35,386
-     - 4,268
-     - 11,500
+     - 23,020
+     - 3,008
+     - 12,500
+     - 35,688
      - 0
    * - ``bl_segbuf``
-     - 7,122
-     - 951
-     - 2,000
+     - 9,431
+     - 1,135
+     - 4,500
+     - 7,150
      - 4
    * - ``bl_sched``
-     - 9,130
-     - 1,245
+     - 4,210
+     - 785
      - 2,000
+     - 9,102
      - 0
    * - ``bl_flit_tx``
-     - 29,354
-     - 2,718
-     - 6,000
+     - 18,807
+     - 2,004
+     - 8,000
+     - 29,469
      - 1
    * - ``bl_flit_rx``
-     - 16,592
+     - 16,441
      - 2,632
-     - 4,000
+     - 4,200
+     - 16,436
      - 0
    * - ``bl_rxbuf``
-     - 25,174
+     - 25,213
      - 4,122
-     - 8,500
+     - 5,500
+     - 25,035
      - 9
    * - ``bl_link``
-     - 870
-     - 216
+     - 677
+     - 218
      - 500
+     - 870
      - 0
    * - ``bl_tunnel``
-     - 7,571
-     - 1,684
-     - 3,000
+     - 9,209
+     - 2,296
+     - 2,800
+     - 15,642
      - 0
    * - ``bl_d2d`` glue
      - 53
      - 1
      -
+     - 53
      - 0
    * - total
-     - 131,252
-     - 17,837
+     - 107,061
+     - 16,201
      - target below 40,000
+     - 139,445
      - 14
 
-The total is 131,252 standard cells against the target of below 40,000, so
-the target is missed by a factor of about 3.3. Flops account for 17,837 cells
-and buffers inserted by abc for 13,439. Every expected macro is present (13
-``fakeregfile_128x64`` and one ``fakeram7_64x256``). The four largest units
-carry most of the excess: the ingress lanes and per-port planners, the
-transmit assembly ring with its byte-wide write selects, the receive buffer's
-per-port output buffers and lane selects, and the receiver's 56-byte piece
-rotation.
+The total is 107,061 standard cells against the target of below 40,000.
+Flops account for 16,201 cells and buffers inserted by abc for 10,559. Every
+unit is over its budget. ``bl_flit_rx`` and ``bl_rxbuf`` still have their
+first structure (the 56-byte piece rotation and two-entry egress buffers),
+because their rework raised the worst latency past 80 cycles and was not
+taken in. ``bl_segbuf`` grew, because the plan's per-bank one-hot write
+selects (four 16-way selects of 64 bits) replace a write path that was
+shared with the ingress lanes.
+
+The main blocks of the reworked units were sized by synthesizing each alone,
+so these figures are estimates that do not add up exactly to the unit counts
+above. Generic counts come from ``make cells``, and ASAP7 estimates from a
+Yosys mapping of the unit alone on the same libraries.
+
+.. list-table:: Main blocks of the reworked units
+   :header-rows: 1
+
+   * - unit
+     - block
+     - estimate
+   * - ``bl_ingress``
+     - per port: 16-byte buffer with its clock gates, compaction network,
+       close and request logic
+     - 144, 200 and 650 generic cells (128, 0 and 60 flops), times 16
+   * - ``bl_segbuf``
+     - four bank write selects with rows and enables; read allocator; 16
+       descriptor queues; four write arbiters
+     - 9,100, 2,825, 1,664 and 1,188 generic cells
+   * - ``bl_sched``
+     - shared channel stage; rate registers and admission check; pool and
+       tunnel credit classes; picker; output stage and tunnel data
+     - 1,270, 600, 340, 90 and 960 ASAP7 cells
+   * - ``bl_flit_tx``
+     - three-flit assembly buffer; shared CRC-32 tree; credit news; planner;
+       replay control; flit choice, header and PHY register
+     - 10,500, 2,700, 970, 700, 510 and 1,000 ASAP7 cells
+   * - ``bl_tunnel``
+     - register file with its read select; AXI4-Lite subordinate; AXI4-Lite
+       manager; time transfer
+     - 2,307, 2,115, 1,805 and 2,424 ASAP7 cells (503, 571, 618 and 603
+       flops)
 
 .. list-table:: Worst setup slack by unit (WC, before placement)
    :header-rows: 1
@@ -197,39 +242,35 @@ rotation.
      - failing endpoints
      - worst slack (ps)
    * - ``bl_ingress``
-     - 9
-     - -55.6
-   * - ``bl_flit_tx``
      - 0
-     - 13.5
+     - 67.4
    * - ``bl_rxbuf``
      - 0
-     - 170.1
-   * - ``bl_flit_rx``
-     - 0
-     - 939.2
-   * - ``bl_tunnel``
-     - 0
-     - 1,004.7
+     - 169.7
    * - ``bl_segbuf``
      - 0
-     - 1,080.6
-   * - ``bl_link``
+     - 171.1
+   * - ``bl_flit_tx``
      - 0
-     - 1,089.0
+     - 336.1
    * - ``bl_sched``
      - 0
-     - 1,141.8
+     - 402.9
+   * - ``bl_tunnel``
+     - 0
+     - 668.3
+   * - ``bl_flit_rx``
+     - 0
+     - 938.6
+   * - ``bl_link``
+     - 0
+     - 1,070.6
 
-Nine endpoints fail, with a total negative slack of -299.6 ps. All start at
-the write allocator's priority pointer (``u_segbuf/u_wr_alloc.priority_r``),
-which selects the rotation of every request, and end at the request registers
-of ingress ports 0, 10, 12 and 13. The worst path from ``i_rst_n`` has a
-slack of 24.3 ps. The tightest passing path is the transmitter's TIME stamp,
-a 64-bit increment in one cycle.
+No data path fails. The tightest path runs from one ingress port's TVALID
+through the bank write arbiters to another port's registered TREADY. The
+worst path from ``i_rst_n`` has a slack of 187.8 ps.
 
-An earlier run, with the CRC written as a loop of single-bit steps and the
-write allocator as a 32-step greedy chain, failed 2,354 endpoints with a
-worst slack of -2,529 ps. Rewriting the CRC as one balanced parity tree per
-output bit closed both CRC paths, and the grouped lookahead allocator took
-the ingress loop from -1,235 ps to -55.6 ps.
+Area-oriented mapping (``ABC_AREA = 1``) was tried on the design of an
+intermediate stage of the revision. It came to 112,301 cells against 99,769
+with the flow's default mapping, and 266 endpoints failed against 226, so it
+is not used.

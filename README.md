@@ -21,15 +21,16 @@ low-power idle and an APB4 register file. One instance,
 
 ## Features that run today
 
-- 16 ingress ports with 2-entry skid buffers, four shared write lanes,
-  null-byte compaction, and segment close at TLAST, at 56 bytes and on the
-  hold timer.
-- A 4 KiB segment buffer in four skewed banks with a write allocator and a
-  read allocator.
+- 16 ingress ports, each with a 16-byte compacting buffer that is its skid
+  buffer, null-byte compaction in one network per port, and segment close at
+  TLAST, at 56 bytes and on the hold timer.
+- A 4 KiB segment buffer in four skewed banks with a round-robin write
+  arbiter per bank and a read allocator.
 - Deficit round-robin by programmed rate, reserved and shared-pool credits
   with a per-channel cap, and the 80% admission check.
-- Flit assembly with the piece rule, fresh ack and credit fields, a pipelined
-  CRC-32, sequence numbers and ACK flits with the full credit vector.
+- Flit assembly in a three-flit buffer with the piece rule, fresh ack and
+  credit fields, one pipelined CRC-32 tree shared by both beats, sequence
+  numbers and ACK flits with the full credit vector.
 - Go-back-N replay from the replay buffer on a NAK or the replay timer, with
   the piece debt applied to replays, the replay limit and resume after a
   retrain.
@@ -39,7 +40,8 @@ low-power idle and an APB4 register file. One instance,
   cumulative credit counters.
 - Link bring-up through the PHY training handshake, the three-step INIT
   handshake with fresh, seen and active flags, retrain, peer-reset flush and
-  low-power idle through the PHY handshake.
+  low-power idle through the PHY handshake, with the ACK refresh kept running
+  until the PHY acknowledges low power.
 - The AXI4-Lite register tunnel: up to four ordered accesses with 8-bit tags,
   timeouts, stale-response discard and a pipelined manager on the far die.
 - Frame-time transfer: TIME flits after each local frame pulse, the two-way
@@ -60,9 +62,11 @@ Test command: `make ci`
 `make ci` runs `lint` (Verilator `-Wall` and slang on the five shipped builds),
 `test` (unit testbenches and the top-level tests), `elab` (Yosys on the five
 builds: no latch, loop, undriven or multiply driven net), `formal`
-(SymbiYosys) and `mutants` (planted faults, listed as deliberate test bugs in
-`dv/tests/cases/mutants.tsv`). `make model` runs the Murphi models and
-`make synth` the synthesis, both outside CI. The tools are Verilator 5.052,
+(SymbiYosys, and the proof properties as concurrent SVA in Verilator) and
+`mutants` (planted faults, listed as deliberate test bugs in
+`dv/tests/cases/mutants.tsv`). `make model` runs the Murphi models,
+`make synth` the synthesis and `make cells UNIT=<unit>` a quick generic cell
+count of one unit, all outside CI. The tools are Verilator 5.052,
 slang, Yosys with read_slang, SymbiYosys, Rumur and the OpenROAD flow scripts
 with the ASAP7 platform.
 
@@ -70,56 +74,69 @@ with the ASAP7 platform.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 92.1% | `make top` (test `efficiency`) |
-| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 74 cycles (mean 45.6) | `make top` (test `latency`) |
-| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,556 to 1,564 | `make top` (test `rate_quad`) |
-| five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,316 to 1,382 | `make top` (test `rate_five`) |
-| other channels' throughput with one egress port stalled | 20 bytes per cycle | 25.3 | `make top` (test `stalled_egress`) |
-| 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure | passes | `make top` (test `sparse_samples`) |
+| payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 93.8% | `make top` (test `efficiency`) |
+| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 77 cycles (mean 47.8), no paced source sees TREADY low | `make top` (test `latency`) |
+| the same with TIME flits inside the bursts | at most 80 cycles | 77 cycles | `make top` (test `latency_time`) |
+| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,554 to 1,563 | `make top` (test `rate_quad`) |
+| five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,336 to 1,355 | `make top` (test `rate_five`) |
+| other channels' throughput with one egress port stalled | 20 bytes per cycle | 25.0 | `make top` (test `stalled_egress`) |
+| 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
+| one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
 | read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
 | go-back-N replay state at a 4-entry window: each flit accepted once, in order, with its stored data; window and replay pointer bounds | proved | proved, unbounded (abc pdr) | `make formal` |
 | go-back-N progress once errors stop: the oldest flit acknowledged within 20 cycles | proved | bounded, depth 36 (abc bmc3) | `make formal` |
+| credit conservation at two channels and 8 RX slots: credits plus segments in flight plus occupancy constant, drops included, pool never overcommitted | proved | proved, unbounded (k-induction, 8 cycles) | `make formal` |
+| the three proofs' properties as concurrent SVA in Verilator, random legal stimulus | no assertion fires | passes, seeds 1 to 4 | `make formal` (`formal-sim`) |
 | link message model and transmit pipeline model | no error | no error | `make model` |
-| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 196 and 200 per direction, no loss | `make top` (test `bit_errors`) |
+| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 181 and 183 per direction, no loss | `make top` (test `bit_errors`) |
 | recovered remote frame pulse at PHY latencies 8/8, 16/16 and 8/16 | within one cycle of the programmed offset | within one cycle, every pulse | `make top` (test `time_transfer`) |
-| ack delay of a die with low power enabled towards a peer without it | at once, no replay | 13 cycles | `make top` (test `lp_one_sided`) |
-| standard cells, SRAM macros excluded, every feature built | below 40,000 | 131,252 (before time transfer) | `make synth` |
-| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | -55.6 ps, 9 endpoints (before time transfer) | `make synth` |
+| lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 294 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
+| standard cells, SRAM macros excluded, every feature built | below 40,000 | 107,061 (first full synthesis 139,445) | `make synth` |
+| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +67.4 ps, no failing endpoint | `make synth` |
 
-The synthesis figures come from a `make synth` run on the RTL with replay,
-the register tunnel and low-power idle, before time transfer was added. The
-failing endpoints all run from the write allocator's priority pointer into
-the ingress request registers (see `doc/synthesis.rst`).
+Cells by unit, from the same `make synth` run (budgets from the plan; the
+main blocks of each reworked unit are in `doc/synthesis.rst`):
+
+| unit | cells | flops | budget |
+| --- | --- | --- | --- |
+| `bl_ingress` | 23,020 | 3,008 | 12,500 |
+| `bl_segbuf` | 9,431 | 1,135 | 4,500 |
+| `bl_sched` | 4,210 | 785 | 2,000 |
+| `bl_flit_tx` | 18,807 | 2,004 | 8,000 |
+| `bl_flit_rx` | 16,441 | 2,632 | 4,200 |
+| `bl_rxbuf` | 25,213 | 4,122 | 5,500 |
+| `bl_link` | 677 | 218 | 500 |
+| `bl_tunnel` | 9,209 | 2,296 | 2,800 |
+| total (with 53 cells of top-level glue) | 107,061 | 16,201 | 40,000 |
 
 ## Known issues
 
 The same list, with reasons, is in `doc/known_issues.rst`.
 
-- The design is 131,252 standard cells against the target of below 40,000
-  (`make synth`). No area reduction has been made yet. The largest units are
-  `bl_ingress`, `bl_flit_tx`, `bl_rxbuf` and `bl_flit_rx`.
-- Nine setup endpoints fail at the slow corner before placement, by up to
-  55.6 ps, from the write allocator's priority pointer into the ingress
-  request registers. No layout has been run (`make pnr` does not exist yet).
-- Test `latency` fails its check that no paced source ever sees TREADY low.
-  When all 16 paced sources present in the same cycle, every port asks for its
-  two-beat write at once and half of them wait one or two cycles. The worst
-  beat latency (74 cycles) is within the target.
-- Only the planted faults of `bl_segbuf` and `bl_rxbuf` (5 of 30) run in CI.
-  The other 25 need a top-level build each and run with `make mutants-all`,
-  which has not been run in full. A partial run on an earlier revision found
-  row 4 (a tunnel path of `bl_sched`) surviving its listed test.
-- No formal proof of credit conservation, the go-back-N progress property
-  is bounded at depth 36 (`make formal`), and coverage is not measured.
-- `CNT_TIME_DROPPED` infers a lost TIME flit from a gap in frame times, so
-  several lost flits in a row count as one.
-- Low-power idle can hang the link if the last ACK carrying a credit return
-  is corrupted just before entry, because the ACK refresh does not run in
-  low power (found by reasoning, no test yet). `LP_CTRL.DELAY` must be at
-  least the PHY's one-way latency, which nothing enforces.
-- The register tunnel's far side has no timeout of its own: a far subordinate
-  that never answers blocks its slot, and later accesses then time out at
-  the near side. A read accepted behind a write address waits for that
-  write's data, so a manager that holds back W until a read completes
-  deadlocks.
-- Design review rows marked open in `doc/design_review.rst` have no test yet.
+- The design is 107,061 standard cells against the target of below 40,000
+  (`make synth`), and every unit is over its budget (table above).
+- The reworked receiver and RX buffer, about 16,000 cells smaller, are not
+  in the design: they serve one new egress segment per cycle, which takes
+  16 phase-aligned channels to 89 to 91 cycles of latency.
+- Test `one_channel_rate` fails: one egress port with TREADY always high
+  takes 0.78 beats per cycle.
+- Test `tunnel_offsets` fails its coverage of tunnel headers at offsets 1 to
+  51, because the transmitter opens a flit for every tunnel segment.
+- One beat per cycle per ingress port holds only while early bank requests
+  are granted; a beat that leaves two words waiting can drop TREADY for a
+  cycle.
+- The scheduler can take about 144 cycles to see returned credit under full
+  load, and a channel programmed below 59 bytes per 256 cycles gets more than
+  its rate.
+- Only the planted faults of `bl_segbuf`, `bl_rxbuf` and `bl_ingress` (7 of
+  30) run in CI. The other 23 need a top-level build each and run with
+  `make mutants-all`, which has not been run in full.
+- The go-back-N progress property is bounded at depth 36 (`make formal`),
+  and coverage is not measured.
+- The register tunnel's far side has no timeout of its own, and a read
+  accepted behind a write address waits for that write's data.
+- `CNT_TIME_DROPPED` infers a lost TIME flit from a gap in frame times, and
+  far frame pulses must be at least 19 cycles apart.
+- A side whose peer never requests low power leaves its request at every
+  send window, and the receiver's flit storage bound is checked in
+  simulation only.
