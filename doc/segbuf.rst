@@ -218,7 +218,9 @@ and without a gap, that the entry at the head of the order gets all of them,
 that at most one entry per channel is ready, and that a waiting entry is never
 left ungranted for a fourth cycle (a wait counter per entry). The engine is
 ``abc pdr`` in prove mode, so the result is unbounded (PDR closes at frame
-8). The same properties are written as concurrent assertions in the RTL.
+8). The same properties are written as concurrent assertions in the RTL and
+in the property module, and ``make formal-sim`` runs the property module in
+Verilator with random pushes that follow the push rules.
 
 .. list-table::
    :header-rows: 1
