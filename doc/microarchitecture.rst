@@ -106,14 +106,9 @@ part of a segment that lies in one flit. ``piece_hdr`` is the segment header.
 ``piece_first`` marks the piece that carries the header, and the RX buffer
 takes a slot for it. ``piece_last`` marks the piece that carries the last data
 byte, and the RX buffer links the segment to its channel then. A zero-length
-segment is one piece with both set and an empty mask. ``piece_data`` is the
-flit's 56 payload bytes as received, not rotated, and ``piece_mask`` selects
-the payload bytes this piece carries. With ``piece_first``, ``piece_offset``
-gives the payload offset of the segment's first data byte (the header offset
-plus three, or 0 for a header at offset 53), which the RX buffer keeps as the
-slot's start offset. Payload word ``j`` is written to data bank ``j`` of the
-slot, so a second piece continues at byte 0 of the same slot. The RX buffer
-has no ready signal and takes every piece.
+segment is one piece with both set and an empty mask. ``piece_data`` byte
+``k`` is byte ``k`` of the segment and ``piece_mask`` selects the bytes this
+piece carries. The RX buffer has no ready signal and takes every piece.
 Tunnel segments (channels 16 and 17) never straddle a flit boundary and go to
 ``bl_tunnel`` whole on ``tun_seg_*`` instead.
 
