@@ -26,10 +26,10 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        ``sparse_samples``, ``latency`` and ``latency_time``), so that rework
        is kept out until the serialization is removed.
    * - Test ``one_channel_rate`` fails
-     - One egress port with TREADY always high takes 0.78 beats per cycle,
-       because the two-entry egress buffers are refilled through the shared
-       lanes. The receiver then holds 34 of the channel's 36 slots and
-       ingress backs up.
+     - One egress port with TREADY always high takes 0.78 beats per cycle
+       from the present RX buffer. The receiver then holds 34 of the
+       channel's 36 slots and ingress backs up. The RX buffer rework reaches
+       1.00 beats per cycle but is not in the design.
    * - Test ``tunnel_offsets`` fails its coverage of tunnel headers at
        offsets 1 to 51
      - The transmitter opens a flit for every tunnel segment, which saves
