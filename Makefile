@@ -41,7 +41,8 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	scripts/elab.sh $(BUILD)/elab
 
-# generic-cell count of one unit, for example make cells UNIT=bl_ingress
+# cell count of one unit, for example make cells UNIT=bl_ingress (MAP=asap7 maps
+# it on the ASAP7 libraries)
 UNIT ?= bl_d2d
 cells:
 	scripts/unit_cells.sh $(UNIT) $(BUILD)/cells
