@@ -398,10 +398,12 @@ credit while both the pool and the channel's cap allow, and marks the
 segment's pool bit. A segment uses the class it was sent on until its slot is
 freed. A channel with no credit waits, which stops only that channel.
 
-Limits are latched when a fresh INIT exchange completes and are advertised
-unchanged in every later INIT until the next fresh start. A change of
-``RESERVE`` or ``POOL_CAP`` therefore takes effect only after a link restart
-(``LINK_CTRL.RESTART``) or a reset.
+Each INIT carries the limit registers as they stand. A side takes its peer's
+limits only from the INIT that completes a fresh exchange and keeps them until
+the next fresh start. A change of ``RESERVE`` or ``POOL_CAP`` therefore takes
+effect only after a link restart (``LINK_CTRL.RESTART``) or a reset of either
+side. A change made while a fresh exchange is in progress may or may not be
+taken in that exchange.
 
 A segment that arrives with no free slot, or a segment without sop on a
 channel that is not inside a packet, is dropped, counted (``CNT_SEG_DROP``),

@@ -3,9 +3,11 @@ Link control
 
 ``bl_link`` brings the link up through the PHY training handshake, runs the
 INIT exchange with the far side, decides when DATA may flow and takes the link
-into and out of low-power idle. It holds the receive limits that this side
-advertises and the limits that the peer advertised. The unit is a small state machine with registered outputs, and
-every decision is taken on one received INIT or one event per cycle.
+into and out of low-power idle. It holds the limits that the peer advertised.
+The unit is a small state machine with registered outputs, and every decision
+is taken on one received INIT or one event per cycle. One 16-bit timer serves
+every state: it paces INITs in INIT, counts the wait in RETRAIN, paces the
+send windows in LP and counts idle cycles in ACTIVE.
 
 States
 ------
@@ -149,9 +151,14 @@ lost answer is replaced by the answer to the peer's next periodic INIT.
 Receive limits
 --------------
 
-``o_local_limits`` is latched when a fresh handshake starts (on entering INIT
-fresh, or on a peer reset) and is not latched again until the side is made
-fresh again, so retrains inside a fresh handshake keep it. The fields are:
+``o_local_limits`` is driven from the configuration as it stands and is not
+copied in the unit. The peer takes limits only from the INIT that completes
+its fresh handshake, so a change of ``RESERVE`` or ``POOL_CAP`` reaches it at
+the next fresh handshake. A change made while a fresh handshake is in progress
+may or may not be the one the peer takes. Either set is consistent, because
+the reservations and their sum change in the same cycle and are sent in the
+same beat, and the receiving side itself never checks its own limits (the RX
+buffer only needs a free slot). The fields are:
 
 .. list-table::
    :header-rows: 1
@@ -202,9 +209,11 @@ Low-power idle is built with ``LP_EN`` and enabled by ``i_lp_enable``
      - none outstanding
 
 An ACTIVE side counts its idle cycles, and any cycle that is not idle or not
-in ACTIVE clears the count. Once the side has been idle for
+in ACTIVE restarts the count. Once the side has been idle for
 ``i_lp_entry_delay`` consecutive cycles (``LP_CTRL.DELAY``, default 256) it
-enters LP. ``o_phy_lp_req`` rises in the second LP cycle, provided the side
+enters LP. The timer is loaded with ``i_lp_entry_delay`` in every cycle that
+restarts the count and counts down while the side is idle, so a new delay is
+used from the next cycle that is not idle. ``o_phy_lp_req`` rises in the second LP cycle, provided the side
 is still idle in the first, so it rises exactly ``i_lp_entry_delay`` + 1
 cycles after the first idle cycle. A delay of 0 behaves as 1. Entry waits one
 cycle when an INIT arrives in the last cycle of the count.

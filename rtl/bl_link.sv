@@ -50,10 +50,10 @@ module bl_link #(
 
   import bl_pkg::*;
 
-  localparam int unsigned TIMER_WIDTH = $clog2(INIT_PERIOD);
+  localparam int unsigned TIMER_WIDTH = 16;
+  localparam int unsigned PERIOD_WIDTH = $clog2(INIT_PERIOD);
   localparam int unsigned RETRAIN_CYCLES = 16;
   localparam int unsigned LP_SEND_CYCLES = 4;
-  localparam int unsigned POOL_WIDTH = 8;
   localparam logic [3:0] TUNNEL_DEPTH = TUNNEL_EN ? 4'(TUNNEL_FIFO_DEPTH) : 4'd0;
 
   link_state_e state_r;
@@ -70,8 +70,9 @@ module bl_link #(
   logic init_req_nxt;
   logic [TIMER_WIDTH-1:0] timer_r;
   logic [TIMER_WIDTH-1:0] timer_nxt;
-  logic local_latched_r;
-  logic local_latched_nxt;
+  logic [TIMER_WIDTH-1:0] timer_less;
+  logic timer_low;
+  logic timer_zero;
   logic flush_r;
   logic flush_nxt;
   logic peer_reset_r;
@@ -90,8 +91,6 @@ module bl_link #(
   logic lp_send_r;
   logic lp_send_nxt;
   link_state_e state_view;
-  logic [15:0] idle_count_r;
-  logic [15:0] idle_count_nxt;
 
   // message classification
   logic linked;
@@ -102,8 +101,8 @@ module bl_link #(
   logic train_fall;
   logic retrain_cause;
   logic send_now;
+  logic init_due;
   logic answer;
-  logic latch_local;
   logic latch_peer;
   logic lp_idle;
   logic lp_delay_done;
@@ -131,16 +130,20 @@ module bl_link #(
   // low-power idle conditions
   assign lp_idle = LP_EN && i_lp_enable && i_tx_idle && !i_sched_busy && !i_ingress_busy
     && !i_tunnel_busy && !i_time_req && !init_pending_r;
-  assign lp_delay_done = 17'(idle_count_r) + 17'd1 >= 17'(i_lp_entry_delay);
+  assign lp_delay_done = timer_low;
   assign lp_ack_fall = lp_ack_r && !i_phy_lp_ack;
-  assign idle_count_nxt = (state_r == LINK_ACTIVE && lp_idle) ? idle_count_r + 1'b1 : '0;
+
+  // one timer for the INIT period, the retrain wait, the LP windows and, in
+  // ACTIVE, the idle count down from the entry delay
+  assign timer_less = timer_r - 1'b1;
+  assign timer_low = timer_r[TIMER_WIDTH-1:1] == '0;
+  assign timer_zero = timer_low && !timer_r[0];
 
   // state machine
   always_comb begin
     state_nxt = state_r;
     fresh_nxt = fresh_r;
     seen_nxt = seen_r;
-    local_latched_nxt = local_latched_r;
     flush_nxt = 1'b0;
     peer_reset_nxt = 1'b0;
     retrain_nxt = 1'b0;
@@ -161,7 +164,7 @@ module bl_link #(
 
       // some PHYs keep train_done high through a short request drop, so give up waiting
       LINK_RETRAIN: begin
-        if (!i_phy_train_done || timer_r == '0) begin
+        if (!i_phy_train_done || timer_zero) begin
           state_nxt = LINK_TRAIN;
         end
       end
@@ -175,7 +178,6 @@ module bl_link #(
           state_nxt = LINK_INIT;
           fresh_nxt = 1'b1;
           seen_nxt = 1'b1;
-          local_latched_nxt = 1'b0;
           flush_nxt = 1'b1;
           peer_reset_nxt = 1'b1;
         end else if (msg_valid && msg_refresh) begin
@@ -216,7 +218,6 @@ module bl_link #(
       state_nxt = LINK_RETRAIN;
       fresh_nxt = 1'b1;
       seen_nxt = 1'b0;
-      local_latched_nxt = 1'b0;
       flush_nxt = 1'b1;
       peer_reset_nxt = 1'b0;
       retrain_nxt = 1'b0;
@@ -224,17 +225,13 @@ module bl_link #(
       answer = 1'b0;
       latch_peer = 1'b0;
     end
-
-    latch_local = state_nxt == LINK_INIT && fresh_nxt && !local_latched_nxt;
-    if (latch_local) begin
-      local_latched_nxt = 1'b1;
-    end
   end
 
   // INIT requests
   always_comb begin
     init_pending_nxt = init_pending_r;
     init_req_nxt = 1'b0;
+    init_due = timer_zero;
     timer_nxt = timer_r;
     if (i_init_sent) begin
       init_pending_nxt = 1'b0;
@@ -245,30 +242,38 @@ module bl_link #(
       || (seen_nxt && !seen_r) || peer_reset_nxt;
 
     if (state_nxt == LINK_INIT) begin
-      if ((send_now || timer_r == '0) && !init_pending_nxt) begin
+      // the timer still holds an idle count on a peer reset from ACTIVE
+      init_due = timer_zero || state_r == LINK_ACTIVE;
+      if ((send_now || init_due) && !init_pending_nxt) begin
         init_req_nxt = 1'b1;
         timer_nxt = TIMER_WIDTH'(INIT_PERIOD - 1);
-      end else if (timer_r != '0) begin
-        timer_nxt = timer_r - 1'b1;
+      end else if (init_due) begin
+        timer_nxt = '0;
+      end else begin
+        timer_nxt = timer_less;
       end
     end else if (state_nxt == LINK_ACTIVE || state_nxt == LINK_LP) begin
       // one INIT with active set on arrival, and one answer per INIT from a side
       // that is not active yet
       init_req_nxt = (state_r == LINK_INIT || answer) && !init_pending_nxt;
-      // in LP the timer paces the send windows
+      // a delay of 0 or 1 ends the idle count in its first cycle
       if (state_nxt == LINK_ACTIVE) begin
-        timer_nxt = '0;
+        if (state_r == LINK_ACTIVE && lp_idle) begin
+          timer_nxt = timer_zero ? '0 : timer_less;
+        end else begin
+          timer_nxt = i_lp_entry_delay;
+        end
       end else if (state_r != LINK_LP) begin
-        timer_nxt = '1;
+        timer_nxt = TIMER_WIDTH'(INIT_PERIOD - 1);
       end else begin
-        timer_nxt = timer_r - 1'b1;
+        timer_nxt = TIMER_WIDTH'(timer_less[PERIOD_WIDTH-1:0]);
       end
     end else if (state_nxt == LINK_RETRAIN) begin
       init_pending_nxt = 1'b0;
       if (state_r != LINK_RETRAIN) begin
         timer_nxt = TIMER_WIDTH'(RETRAIN_CYCLES - 1);
-      end else if (timer_r != '0) begin
-        timer_nxt = timer_r - 1'b1;
+      end else if (!timer_zero) begin
+        timer_nxt = timer_less;
       end
     end else begin
       init_pending_nxt = 1'b0;
@@ -287,7 +292,7 @@ module bl_link #(
   // one cycle, so the request is low in the send cycle and the one after it.
   assign lp_stay = state_r == LINK_LP && state_nxt == LINK_LP;
   assign lp_quiet_nxt = lp_stay && (lp_quiet_r || (LP_EN && i_phy_lp_ack));
-  assign lp_window = !lp_quiet_nxt && timer_nxt < TIMER_WIDTH'(LP_SEND_CYCLES);
+  assign lp_window = !lp_quiet_nxt && PERIOD_WIDTH'(timer_nxt) < PERIOD_WIDTH'(LP_SEND_CYCLES);
   assign lp_send_nxt = lp_stay && lp_window;
   assign lp_req_nxt = lp_stay && !lp_window && !lp_send_r;
 
@@ -301,7 +306,6 @@ module bl_link #(
       init_pending_r <= 1'b0;
       init_req_r <= 1'b0;
       timer_r <= '0;
-      local_latched_r <= 1'b0;
       flush_r <= 1'b0;
       peer_reset_r <= 1'b0;
       retrain_r <= 1'b0;
@@ -311,7 +315,6 @@ module bl_link #(
       lp_ack_r <= 1'b0;
       lp_quiet_r <= 1'b0;
       lp_send_r <= 1'b0;
-      idle_count_r <= '0;
     end else begin
       state_r <= state_nxt;
       fresh_r <= fresh_nxt;
@@ -321,7 +324,6 @@ module bl_link #(
       init_pending_r <= init_pending_nxt;
       init_req_r <= init_req_nxt;
       timer_r <= timer_nxt;
-      local_latched_r <= local_latched_nxt;
       flush_r <= flush_nxt;
       peer_reset_r <= peer_reset_nxt;
       retrain_r <= retrain_nxt;
@@ -331,7 +333,6 @@ module bl_link #(
       lp_ack_r <= i_phy_lp_ack && LP_EN;
       lp_quiet_r <= lp_quiet_nxt;
       lp_send_r <= lp_send_nxt;
-      idle_count_r <= idle_count_nxt;
     end
   end
 
@@ -341,25 +342,8 @@ module bl_link #(
     end
   end
 
-  // receive limits
-  logic [MAX_CHANNELS-1:0][RESERVE_WIDTH-1:0] local_reserve_r;
-  logic [POOL_WIDTH-1:0] local_pool_r;
-  logic [7:0] local_pool_cap_r;
-  logic local_gclk;
+  // peer limits
   logic peer_gclk;
-
-  bl_clock_gate u_local_gate (
-      .i_clk    (i_clk),
-      .i_en     (latch_local),
-      .i_test_en(1'b0),
-      .o_gclk   (local_gclk)
-  );
-
-  always_ff @(posedge local_gclk) begin
-    local_reserve_r <= i_cfg_reserve;
-    local_pool_r <= POOL_WIDTH'(RX_SLOTS) - i_cfg_reserve_sum;
-    local_pool_cap_r <= i_cfg_pool_cap;
-  end
 
   // only the peer build options are reset, the register file shows them before the handshake
   limits_t peer_latched_r;
@@ -400,9 +384,9 @@ module bl_link #(
     o_local_limits.tunnel_en = TUNNEL_EN;
     o_local_limits.tunnel_rsp_depth = TUNNEL_DEPTH;
     o_local_limits.tunnel_req_depth = TUNNEL_DEPTH;
-    o_local_limits.pool_cap = local_pool_cap_r;
-    o_local_limits.pool = local_pool_r;
-    o_local_limits.reserve = local_reserve_r;
+    o_local_limits.pool_cap = i_cfg_pool_cap;
+    o_local_limits.pool = 8'(RX_SLOTS) - i_cfg_reserve_sum;
+    o_local_limits.reserve = i_cfg_reserve;
   end
 
   // outputs
