@@ -67,7 +67,8 @@ Ports
    * - ``o_grant_data``
      - out
      - the last tunnel segment granted, byte 0 in bits 7:0, valid with a
-       tunnel grant only. Bytes 11 and up are zero.
+       tunnel grant only and only up to the segment's length. Bytes 11 and up
+       are zero, and bytes 6 to 10 of a response hold request bytes.
    * - ``i_peer_credit``, ``i_peer_limits``
      - in
      - cumulative returned counts of the 34 credit classes and the peer's

@@ -48,9 +48,9 @@ module bl_sched #(
 
   localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
   localparam int unsigned WORD_WIDTH = $clog2(SEGBUF_REGION_WORDS);
-  localparam int unsigned HELD_BYTES = (TUNNEL_REQ_LEN > TUNNEL_RSP_LEN) ? TUNNEL_REQ_LEN
-      : TUNNEL_RSP_LEN;
+  localparam int unsigned HELD_BYTES = TUNNEL_REQ_LEN;
   localparam int unsigned HELD_WIDTH = HELD_BYTES * 8;
+  localparam int unsigned SHARED_WIDTH = TUNNEL_RSP_LEN * 8;
 
   typedef struct packed {
     logic discard;
@@ -501,8 +501,12 @@ module bl_sched #(
     .o_gclk   (tunnel_data_clk)
   );
 
+  // the transmitter writes only a segment's own length, so the bytes past the
+  // longest response load from the request alone
   always_ff @(posedge tunnel_data_clk) begin
-    tunnel_data_r <= o_tun_rsp_pop ? i_tun_rsp_data[HELD_WIDTH-1:0] : i_tun_req_data[HELD_WIDTH-1:0];
+    tunnel_data_r[SHARED_WIDTH-1:0] <= o_tun_rsp_pop ? i_tun_rsp_data[SHARED_WIDTH-1:0]
+        : i_tun_req_data[SHARED_WIDTH-1:0];
+    tunnel_data_r[HELD_WIDTH-1:SHARED_WIDTH] <= i_tun_req_data[HELD_WIDTH-1:SHARED_WIDTH];
   end
 
   assign o_grant_valid = valid0_r;
@@ -534,7 +538,11 @@ module bl_sched #(
   // the upper tunnel bytes are never part of a segment
   logic unused_data;
   assign unused_data = ^{i_tun_req_data[TUNNEL_SEG_WIDTH-1:HELD_WIDTH],
-                         i_tun_rsp_data[TUNNEL_SEG_WIDTH-1:HELD_WIDTH]};
+                         i_tun_rsp_data[TUNNEL_SEG_WIDTH-1:SHARED_WIDTH]};
+
+  if (TUNNEL_RSP_LEN >= TUNNEL_REQ_LEN) begin : g_held_check
+    $error("bl_sched: the tunnel data register assumes requests longer than responses");
+  end
 
 `ifndef SYNTHESIS
   // reference credit use at full wire width, kept apart from the stage
@@ -621,7 +629,7 @@ module bl_sched #(
     o_tun_req_pop |-> i_tun_req_valid && TUNNEL_EN && i_tun_req_len <= SEG_LEN_WIDTH'(HELD_BYTES));
   a_rsp_pop :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tun_rsp_pop |-> i_tun_rsp_valid && TUNNEL_EN && i_tun_rsp_len <= SEG_LEN_WIDTH'(HELD_BYTES));
+    o_tun_rsp_pop |-> i_tun_rsp_valid && TUNNEL_EN && i_tun_rsp_len <= SEG_LEN_WIDTH'(TUNNEL_RSP_LEN));
   a_link_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pick_kind != PICK_NONE && pick_kind != PICK_DISCARD) |-> i_link_active);
