@@ -34,6 +34,8 @@ module bl_sched_rate #(
   logic [RATE_SUM_WIDTH-1:0] sum_r;
   logic [NUM_CHANNELS-1:0][RATE_WIDTH-1:0] rate_r;
   logic [NUM_CHANNELS-1:0] rated_r;
+  logic [RATE_WIDTH-1:0] write_value;
+  logic write_rated;
 
   // a write waits for a free read of the old rate
   always_ff @(posedge i_clk) begin
@@ -79,7 +81,10 @@ module bl_sched_rate #(
     end
   end
 
-  // rate registers, one clock gate per channel
+  // rate registers, one clock gate per channel and the reset on the shared value
+  assign write_value = i_rst_n ? i_rate_wr_value : '0;
+  assign write_rated = i_rst_n && i_rate_wr_value != '0;
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_rate
     logic gate_clk;
     logic gate_en;
@@ -96,13 +101,8 @@ module bl_sched_rate #(
     );
 
     always_ff @(posedge gate_clk) begin
-      if (!i_rst_n) begin
-        value_r <= '0;
-        rated_bit_r <= 1'b0;
-      end else begin
-        value_r <= i_rate_wr_value;
-        rated_bit_r <= i_rate_wr_value != '0;
-      end
+      value_r <= write_value;
+      rated_bit_r <= write_rated;
     end
 
     assign rate_r[c]  = value_r;

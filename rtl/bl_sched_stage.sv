@@ -73,6 +73,7 @@ module bl_sched_stage #(
   entry_t [NUM_CHANNELS-1:0] table_r;
   entry_t entry;
   entry_t entry_nxt;
+  entry_t entry_write;
   logic [RESERVED_WIDTH-1:0] reserve;
   logic [POOL_WIDTH-1:0] cap_limit;
   logic [RESERVED_WIDTH-1:0] returned_reserved;
@@ -255,7 +256,11 @@ module bl_sched_stage #(
   // the charge of the last grant counts, so a visit overdraws by at most one segment
   assign o_budget_ok = charge ? !budget_run[BUDGET_WIDTH-1] : !budget_r[BUDGET_WIDTH-1];
 
-  // channel table, written only for the booked grant
+  // Channel table, written only for the booked grant. The clear is applied
+  // once to the shared write value, because a reset inside each gated entry
+  // maps to one gate per flop.
+  assign entry_write = (!i_rst_n || i_flush) ? '0 : entry_nxt;
+
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_table
     logic   gate_clk;
     logic   gate_en;
@@ -271,11 +276,7 @@ module bl_sched_stage #(
     );
 
     always_ff @(posedge gate_clk) begin
-      if (!i_rst_n || i_flush) begin
-        value_r <= '0;
-      end else begin
-        value_r <= entry_nxt;
-      end
+      value_r <= entry_write;
     end
 
     assign table_r[c] = value_r;
