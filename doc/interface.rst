@@ -462,7 +462,9 @@ credit counts as waiting. The adapter then raises ``o_phy_lp_req``, one cycle
 after the delay ends. It drops the request and returns to ACTIVE when any of
 those conditions stops holding, including received DATA, unsent ack or credit
 news, ingress data, a tunnel access, a due TIME flit or a fall of
-``i_phy_lp_ack``. Ingress keeps accepting throughout.
+``i_phy_lp_ack``. Ingress keeps accepting throughout. A write to
+``LP_CTRL.DELAY`` applies from the next cycle in which the link is not idle,
+so it does not shorten or lengthen an idle period already being counted.
 
 Until the PHY acknowledges, the adapter keeps its ACK refresh running, so a
 credit return lost just before the request still reaches a peer whose data

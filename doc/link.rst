@@ -303,3 +303,28 @@ transitions in the table above. For low power it checks that
 with ``LP_EN`` = 0, that both enables are low while ``i_phy_lp_ack`` is high,
 that the request is low in every cycle in which the transmitter is enabled
 and in the cycle after, and that ``o_tx_enable`` is low once LP is shown.
+It also checks that the shared timer stays below one INIT period outside
+ACTIVE.
+
+Area
+----
+
+.. list-table:: Cell counts of ``bl_link`` alone (``make cells``)
+   :header-rows: 1
+
+   * - measure
+     - with a local limit copy and a separate idle counter
+     - now
+   * - generic cells
+     - 529
+     - 464
+   * - ASAP7 cells (``MAP=asap7``)
+     - 600
+     - 408
+   * - flip-flops
+     - 218
+     - 131
+
+The unit is within the 500 cells planned for it. Most of its flip-flops hold
+the peer's limits (88 bits), which only the INIT that completes a fresh
+handshake can change.

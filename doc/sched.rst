@@ -126,9 +126,11 @@ The pick pops the descriptor or the tunnel segment in the same cycle. The
 entry written to the output stage holds the header fields, the first region
 word and the discard flag. A tunnel segment's bytes go to one clock-gated
 register of ``TUNNEL_REQ_LEN`` (11) bytes, the longest tunnel segment, which
-is why only one
-tunnel segment can be in the output stage at a time. This costs nothing
-because the transmitter takes at most one tunnel segment per flit.
+is why only one tunnel segment can be in the output stage at a time. This
+costs nothing because the transmitter takes at most one tunnel segment per
+flit. Only the first ``TUNNEL_RSP_LEN`` (6) bytes are selected between the
+request and the response. The bytes above them always load from the request,
+because the transmitter writes no byte past a segment's length.
 
 Grant fields
 ------------
@@ -440,28 +442,35 @@ The paths that set the clock are these:
   subtraction from registers, so the rate select stays off the pick path.
 
 The rate registers, the channel table, the output entries and the tunnel
-data register load through ``bl_clock_gate``.
+data register load through ``bl_clock_gate``. The reset and flush clear of
+the channel table and the rate registers is applied once to their shared
+write value. Written inside each gated register, it maps to one gate per
+flip-flop.
 
 .. list-table:: Cell counts of ``bl_sched`` alone
    :header-rows: 1
 
    * - measure
-     - before the rework
-     - after
+     - first version
+     - first rework
+     - now
    * - generic cells (``make cells``)
      - 9,385
      - 5,042
+     - 5,012
+   * - ASAP7 cells (``make cells MAP=asap7``)
+     - 9,102 (full ``make synth``)
+     - 4,494
+     - 4,126
    * - flip-flops
      - 1,245
      - 785
-   * - ASAP7 cells
-     - 9,102 (full ``make synth``)
-     - 4,451 (stock synthesis of the unit alone)
+     - 785
 
-The ASAP7 figure after the rework comes from the stock synthesis step run on
-the unit alone with the project's configuration and constraints, not from a
-full ``make synth``. It contains 785 flip-flops, 35 clock gates and 377
-buffers. The unit stays above the 2,000 cells planned for it. The
+The ASAP7 counts of the unit alone move by up to about 200 cells with
+recodings that leave the generic count almost unchanged, so smaller
+differences between versions are not significant. The unit stays above the
+2,000 cells planned for it. The
 flip-flops that the ports and the protocol need set the floor: 208 rate bits,
 88 tunnel data bits, 272 channel table bits (4-bit reserved and 7-bit pool
 counts and the 6-bit carry of 16 channels), 48 output stage bits and 32 credit
@@ -469,8 +478,11 @@ flags. Without the carry, which is what makes the scheduler deficit
 round-robin rather than weighted round-robin, the unit would be about 240
 cells smaller.
 
-OpenSTA was run on that netlist at the slow corner (RVT, SS) with ideal
-clocks and the project's port delays of 1,000 ps.
+OpenSTA was run on a netlist of the first rework, from the stock synthesis
+step on the unit alone, at the slow corner (RVT, SS) with ideal clocks and
+the project's port delays of 1,000 ps. It was not run again after the shared
+clear, which adds one gate to the end of the first path below, and the
+narrower tunnel select, which lies on none of them.
 
 .. list-table:: Pre-layout timing at 2,500 ps
    :header-rows: 1

@@ -439,6 +439,12 @@ module bl_link #(
     init_req_nxt |-> !init_pending_r || i_init_sent)
   else $error("bl_link: second INIT requested before the first was sent");
 
+  // only the idle count in ACTIVE may exceed one INIT period
+  a_timer_period :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    state_r != LINK_ACTIVE |-> timer_r < TIMER_WIDTH'(INIT_PERIOD))
+  else $error("bl_link: timer at %0d in state %s", timer_r, state_r.name());
+
   a_lp_req_state :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) o_phy_lp_req |-> state_r == LINK_LP)
   else $error("bl_link: low-power request in state %s", state_r.name());
