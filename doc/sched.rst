@@ -444,8 +444,7 @@ The paths that set the clock are these:
 The rate registers, the channel table, the output entries and the tunnel
 data register load through ``bl_clock_gate``. The reset and flush clear of
 the channel table and the rate registers is applied once to their shared
-write value. Written inside each gated register, it maps to one gate per
-flip-flop.
+write value rather than inside each gated register.
 
 .. list-table:: Cell counts of ``bl_sched`` alone
    :header-rows: 1
@@ -467,10 +466,14 @@ flip-flop.
      - 785
      - 785
 
-The ASAP7 counts of the unit alone move by up to about 200 cells with
-recodings that leave the generic count almost unchanged, so smaller
-differences between versions are not significant. The unit stays above the
-2,000 cells planned for it. The
+The ASAP7 count of the unit alone is sensitive to small recodings. With the
+clear of the channel table and of the rate registers moved into or out of
+the gated registers, one or both at a time, it ranged from 4,126 to 4,617,
+while the generic count was 5,012 with both clears inside and with both
+outside. Differences of a few hundred ASAP7 cells between versions are
+therefore not significant. The one robust change since the first rework is
+that 40 bits of tunnel data no longer pass through a select. The unit stays
+above the 2,000 cells planned for it. The
 flip-flops that the ports and the protocol need set the floor: 208 rate bits,
 88 tunnel data bits, 272 channel table bits (4-bit reserved and 7-bit pool
 counts and the 6-bit carry of 16 channels), 48 output stage bits and 32 credit

@@ -256,7 +256,8 @@ module bl_link #(
       // one INIT with active set on arrival, and one answer per INIT from a side
       // that is not active yet
       init_req_nxt = (state_r == LINK_INIT || answer) && !init_pending_nxt;
-      // a delay of 0 or 1 ends the idle count in its first cycle
+      // idle count in ACTIVE, where a delay of 0 or 1 ends in the first idle
+      // cycle, and send windows in LP
       if (state_nxt == LINK_ACTIVE) begin
         if (state_r == LINK_ACTIVE && lp_idle) begin
           timer_nxt = timer_zero ? '0 : timer_less;

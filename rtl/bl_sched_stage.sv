@@ -256,9 +256,8 @@ module bl_sched_stage #(
   // the charge of the last grant counts, so a visit overdraws by at most one segment
   assign o_budget_ok = charge ? !budget_run[BUDGET_WIDTH-1] : !budget_r[BUDGET_WIDTH-1];
 
-  // Channel table, written only for the booked grant. The clear is applied
-  // once to the shared write value, because a reset inside each gated entry
-  // maps to one gate per flop.
+  // channel table, written only for the booked grant and cleared through the
+  // shared write value
   assign entry_write = (!i_rst_n || i_flush) ? '0 : entry_nxt;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_table
