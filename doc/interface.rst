@@ -398,10 +398,12 @@ credit while both the pool and the channel's cap allow, and marks the
 segment's pool bit. A segment uses the class it was sent on until its slot is
 freed. A channel with no credit waits, which stops only that channel.
 
-Limits are latched when a fresh INIT exchange completes and are advertised
-unchanged in every later INIT until the next fresh start. A change of
-``RESERVE`` or ``POOL_CAP`` therefore takes effect only after a link restart
-(``LINK_CTRL.RESTART``) or a reset.
+Each INIT carries the limit registers as they stand. A side takes its peer's
+limits only from the INIT that completes a fresh exchange and keeps them until
+the next fresh start. A change of ``RESERVE`` or ``POOL_CAP`` therefore takes
+effect only after a link restart (``LINK_CTRL.RESTART``) or a reset of either
+side. A change made while a fresh exchange is in progress may or may not be
+taken in that exchange.
 
 A segment that arrives with no free slot, or a segment without sop on a
 channel that is not inside a packet, is dropped, counted (``CNT_SEG_DROP``),
@@ -460,7 +462,9 @@ credit counts as waiting. The adapter then raises ``o_phy_lp_req``, one cycle
 after the delay ends. It drops the request and returns to ACTIVE when any of
 those conditions stops holding, including received DATA, unsent ack or credit
 news, ingress data, a tunnel access, a due TIME flit or a fall of
-``i_phy_lp_ack``. Ingress keeps accepting throughout.
+``i_phy_lp_ack``. Ingress keeps accepting throughout. A write to
+``LP_CTRL.DELAY`` applies from the next cycle in which the link is not idle,
+so it does not shorten or lengthen an idle period already being counted.
 
 Until the PHY acknowledges, the adapter keeps its ACK refresh running, so a
 credit return lost just before the request still reaches a peer whose data

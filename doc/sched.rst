@@ -67,7 +67,8 @@ Ports
    * - ``o_grant_data``
      - out
      - the last tunnel segment granted, byte 0 in bits 7:0, valid with a
-       tunnel grant only. Bytes 11 and up are zero.
+       tunnel grant only and only up to the segment's length. Bytes 11 and up
+       are zero, and bytes 6 to 10 of a response hold request bytes.
    * - ``i_peer_credit``, ``i_peer_limits``
      - in
      - cumulative returned counts of the 34 credit classes and the peer's
@@ -125,9 +126,11 @@ The pick pops the descriptor or the tunnel segment in the same cycle. The
 entry written to the output stage holds the header fields, the first region
 word and the discard flag. A tunnel segment's bytes go to one clock-gated
 register of ``TUNNEL_REQ_LEN`` (11) bytes, the longest tunnel segment, which
-is why only one
-tunnel segment can be in the output stage at a time. This costs nothing
-because the transmitter takes at most one tunnel segment per flit.
+is why only one tunnel segment can be in the output stage at a time. This
+costs nothing because the transmitter takes at most one tunnel segment per
+flit. Only the first ``TUNNEL_RSP_LEN`` (6) bytes are selected between the
+request and the response. The bytes above them always load from the request,
+because the transmitter writes no byte past a segment's length.
 
 Grant fields
 ------------
@@ -439,28 +442,38 @@ The paths that set the clock are these:
   subtraction from registers, so the rate select stays off the pick path.
 
 The rate registers, the channel table, the output entries and the tunnel
-data register load through ``bl_clock_gate``.
+data register load through ``bl_clock_gate``. The reset and flush clear of
+the channel table and the rate registers is applied once to their shared
+write value rather than inside each gated register.
 
 .. list-table:: Cell counts of ``bl_sched`` alone
    :header-rows: 1
 
    * - measure
-     - before the rework
-     - after
+     - first version
+     - first rework
+     - now
    * - generic cells (``make cells``)
      - 9,385
      - 5,042
+     - 5,012
+   * - ASAP7 cells (``make cells MAP=asap7``)
+     - 9,102 (full ``make synth``)
+     - 4,494
+     - 4,126
    * - flip-flops
      - 1,245
      - 785
-   * - ASAP7 cells
-     - 9,102 (full ``make synth``)
-     - 4,451 (stock synthesis of the unit alone)
+     - 785
 
-The ASAP7 figure after the rework comes from the stock synthesis step run on
-the unit alone with the project's configuration and constraints, not from a
-full ``make synth``. It contains 785 flip-flops, 35 clock gates and 377
-buffers. The unit stays above the 2,000 cells planned for it. The
+The ASAP7 count of the unit alone is sensitive to small recodings. With the
+clear of the channel table and of the rate registers moved into or out of
+the gated registers, one or both at a time, it ranged from 4,126 to 4,617,
+while the generic count was 5,012 with both clears inside and with both
+outside. Differences of a few hundred ASAP7 cells between versions are
+therefore not significant. The one robust change since the first rework is
+that 40 bits of tunnel data no longer pass through a select. The unit stays
+above the 2,000 cells planned for it. The
 flip-flops that the ports and the protocol need set the floor: 208 rate bits,
 88 tunnel data bits, 272 channel table bits (4-bit reserved and 7-bit pool
 counts and the 6-bit carry of 16 channels), 48 output stage bits and 32 credit
@@ -468,8 +481,11 @@ flags. Without the carry, which is what makes the scheduler deficit
 round-robin rather than weighted round-robin, the unit would be about 240
 cells smaller.
 
-OpenSTA was run on that netlist at the slow corner (RVT, SS) with ideal
-clocks and the project's port delays of 1,000 ps.
+OpenSTA was run on a netlist of the first rework, from the stock synthesis
+step on the unit alone, at the slow corner (RVT, SS) with ideal clocks and
+the project's port delays of 1,000 ps. It was not run again after the shared
+clear, which adds one gate to the end of the first path below, and the
+narrower tunnel select, which lies on none of them.
 
 .. list-table:: Pre-layout timing at 2,500 ps
    :header-rows: 1
