@@ -52,8 +52,6 @@ module bl_segbuf #(
   localparam int unsigned WORD_BYTES = WORD_BITS / 8;
   localparam int unsigned BYTE_WIDTH = $clog2(WORD_BYTES);
 
-  logic [NUM_CHANNELS-1:0][  HEAD_WIDTH-1:0] desc_tail;
-  logic [NUM_CHANNELS-1:0]                   queue_valid;
   logic [SEGBUF_BANKS-1:0]                   bank_rd_en;
   logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] bank_rd_addr;
   logic [SEGBUF_BANKS-1:0]                   bank_wr_en;
@@ -79,8 +77,8 @@ module bl_segbuf #(
     bl_segbuf_wr_arb #(
       .PORTS(NUM_CHANNELS)
     ) u_arb (
-      .i_clk  (i_clk),
-      .i_rst_n(i_rst_n),
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
       .i_req   (bank_req[b]),
       .i_urgent(i_wr_urgent),
       .i_early (i_wr_early),
@@ -151,32 +149,20 @@ module bl_segbuf #(
     end
   end
 
-  // descriptor queues; an entry is shown once its last word is written
-  logic [NUM_CHANNELS-1:0][1:0] ready_r;
-
+  // descriptor queues
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_desc
     bl_segbuf_desc_queue u_queue (
       .i_clk  (i_clk),
       .i_rst_n(i_rst_n),
       .i_push (i_desc_push[c]),
       .i_desc (i_desc[c]),
+      .i_done (i_desc_done[c]),
       .i_pop  (i_desc_pop[c]),
-      .o_valid(queue_valid[c]),
+      .o_valid(o_desc_valid[c]),
       .o_head (o_desc_head[c]),
       .o_word (o_desc_word[c]),
-      .o_free (o_desc_free[c]),
-      .o_tail (desc_tail[c])
+      .o_free (o_desc_free[c])
     );
-
-    always_ff @(posedge i_clk) begin
-      if (!i_rst_n) begin
-        ready_r[c] <= '0;
-      end else begin
-        ready_r[c] <= ready_r[c] + 2'(i_desc_done[c]) - 2'(i_desc_pop[c]);
-      end
-    end
-
-    assign o_desc_valid[c] = ready_r[c] != '0;
   end
 
   // read window and allocator
@@ -220,18 +206,25 @@ module bl_segbuf #(
   end
 
 `ifndef SYNTHESIS
-  // words of the segments shown to the scheduler, per channel
+  function automatic int unsigned words_of(input logic [SEG_LEN_WIDTH-1:0] length);
+    return (32'(length) + WORD_BYTES - 1) >> BYTE_WIDTH;
+  endfunction
+
+  // ends of the pushed segments and of those shown to the scheduler
+  logic [NUM_CHANNELS-1:0][HEAD_WIDTH-1:0] desc_tail_r;
   logic [NUM_CHANNELS-1:0][HEAD_WIDTH-1:0] ready_tail_r;
   int unsigned pushed_words[NUM_CHANNELS][$];
 
   always_ff @(posedge i_clk) begin
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       if (!i_rst_n) begin
+        desc_tail_r[c]  <= '0;
         ready_tail_r[c] <= '0;
         pushed_words[c].delete();
       end else begin
         if (i_desc_push[c]) begin
-          pushed_words[c].push_back((32'(i_desc[c].length) + WORD_BYTES - 1) / WORD_BYTES);
+          desc_tail_r[c] <= desc_tail_r[c] + HEAD_WIDTH'(words_of(i_desc[c].length));
+          pushed_words[c].push_back(words_of(i_desc[c].length));
         end
         if (i_desc_done[c] && pushed_words[c].size() != 0) begin
           ready_tail_r[c] <= ready_tail_r[c] + HEAD_WIDTH'(pushed_words[c].pop_front());
@@ -263,13 +256,8 @@ module bl_segbuf #(
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_channel_checks
     a_region_fill :
     assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      HEAD_WIDTH'(desc_tail[c] - o_region_head[c]) <= HEAD_WIDTH'(SEGBUF_REGION_WORDS))
+      HEAD_WIDTH'(desc_tail_r[c] - o_region_head[c]) <= HEAD_WIDTH'(SEGBUF_REGION_WORDS))
     else $error("segbuf: channel %0d region overfilled", c);
-
-    a_ready_count :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      ready_r[c] <= 2'(SEGBUF_DESC_DEPTH) && (ready_r[c] == '0 || queue_valid[c]))
-    else $error("segbuf: channel %0d shows %0d descriptors", c, ready_r[c]);
 
     a_pop_ready :
     assert property (@(posedge i_clk) disable iff (!i_rst_n) i_desc_pop[c] |-> o_desc_valid[c])

@@ -4,58 +4,39 @@ module bl_segbuf_desc_queue (
 
   input logic              i_push,
   input bl_pkg::seg_desc_t i_desc,
+  input logic              i_done,
   input logic              i_pop,
 
   output logic                                                        o_valid,
   output bl_pkg::seg_desc_t                                           o_head,
   output logic              [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] o_word,
-  output logic              [                                    1:0] o_free,
-  output logic              [  $clog2(bl_pkg::SEGBUF_REGION_WORDS):0] o_tail
+  output logic              [                                    1:0] o_free
 );
 
   import bl_pkg::*;
 
   localparam int unsigned WORD_WIDTH = $clog2(SEGBUF_REGION_WORDS);
-  localparam int unsigned TAIL_WIDTH = WORD_WIDTH + 1;
-  localparam int unsigned WORD_BYTES = 8;
-  localparam int unsigned WORD_BYTES_LOG = $clog2(WORD_BYTES);
+  localparam int unsigned WORD_BYTES_LOG = 3;
+  localparam int unsigned COUNT_WIDTH = $clog2(SEGBUF_DESC_DEPTH + 1);
 
-  typedef struct packed {
-    seg_desc_t desc;
-    logic [WORD_WIDTH-1:0] word;
-  } entry_t;
-
-  logic   [                             1:0] count_r;
-  logic   [                             1:0] count_nxt;
-  logic   [                  TAIL_WIDTH-1:0] tail_r;
-  logic   [SEG_LEN_WIDTH-WORD_BYTES_LOG-1:0] push_words;
-  entry_t                                    push_entry;
-  entry_t                                    head_r;
-  entry_t                                    head_nxt;
-  entry_t                                    second_r;
-  logic                                      head_load;
-  logic                                      second_load;
-  logic                                      head_clk;
-  logic                                      second_clk;
-
-  // the next segment starts after the last word of this one
-  assign push_words = i_desc.length[SEG_LEN_WIDTH-1:WORD_BYTES_LOG]
-      + (SEG_LEN_WIDTH - WORD_BYTES_LOG)'(|i_desc.length[WORD_BYTES_LOG-1:0]);
-  assign push_entry = '{desc: i_desc, word: tail_r[WORD_WIDTH-1:0]};
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      tail_r <= '0;
-    end else if (i_push) begin
-      tail_r <= tail_r + TAIL_WIDTH'(push_words);
-    end
-  end
+  logic      [COUNT_WIDTH-1:0] count_r;
+  logic      [COUNT_WIDTH-1:0] count_nxt;
+  logic      [COUNT_WIDTH-1:0] shown_r;
+  logic      [ WORD_WIDTH-1:0] start_r;
+  logic      [ WORD_WIDTH-1:0] head_words;
+  seg_desc_t                   head_r;
+  seg_desc_t                   head_nxt;
+  seg_desc_t                   second_r;
+  logic                        head_load;
+  logic                        second_load;
+  logic                        head_clk;
+  logic                        second_clk;
 
   // two entries, the head is always in head_r
   always_comb begin
     head_load   = 1'b0;
     second_load = 1'b0;
-    head_nxt    = push_entry;
+    head_nxt    = i_desc;
     count_nxt   = count_r;
     unique case (count_r)
       2'd0: begin
@@ -76,11 +57,22 @@ module bl_segbuf_desc_queue (
     endcase
   end
 
+  // the head's first word follows the last word of the popped segment, so the
+  // start word is kept once per channel rather than in every entry
+  assign head_words = WORD_WIDTH'(head_r.length[SEG_LEN_WIDTH-1:WORD_BYTES_LOG])
+      + WORD_WIDTH'(|head_r.length[WORD_BYTES_LOG-1:0]);
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       count_r <= '0;
+      shown_r <= '0;
+      start_r <= '0;
     end else begin
       count_r <= count_nxt;
+      shown_r <= shown_r + COUNT_WIDTH'(i_done) - COUNT_WIDTH'(i_pop);
+      if (i_pop) begin
+        start_r <= start_r + head_words;
+      end
     end
   end
 
@@ -104,19 +96,23 @@ module bl_segbuf_desc_queue (
   end
 
   always_ff @(posedge second_clk) begin
-    second_r <= push_entry;
+    second_r <= i_desc;
   end
 
-  assign o_valid = count_r != 2'd0;
-  assign o_head  = head_r.desc;
-  assign o_word  = head_r.word;
+  // a descriptor is shown once ingress reports its last word written
+  assign o_valid = shown_r != '0;
+  assign o_head  = head_r;
+  assign o_word  = start_r;
   assign o_free  = 2'd2 - count_r;
-  assign o_tail  = tail_r;
 
 `ifndef SYNTHESIS
   a_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= 2'd2)
   else $error("desc_queue: count %0d", count_r);
+
+  a_shown :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) shown_r <= count_r)
+  else $error("desc_queue: %0d shown of %0d entries", shown_r, count_r);
 
   a_overflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_push |-> count_r != 2'd2 || i_pop)
@@ -124,7 +120,7 @@ module bl_segbuf_desc_queue (
 
   a_underflow :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_pop |-> o_valid)
-  else $error("desc_queue: pop of an empty queue");
+  else $error("desc_queue: pop of a descriptor that is not shown");
 
   a_length :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
