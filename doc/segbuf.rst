@@ -14,14 +14,15 @@ microarchitecture page.
    * - module
      - contents
    * - ``bl_segbuf``
-     - the four banks, the bank write selects, one descriptor queue per
-       channel with its shown count, the read-write hazard assertions
+     - the four banks, the bank write selects, the shared write rotation, one
+       descriptor queue per channel, the read-write hazard assertions
    * - ``bl_segbuf_wr_arb``
-     - the round-robin write arbiter of one bank
+     - the write arbiter of one bank
    * - ``bl_segbuf_rd_alloc``
      - read window of four entries, bank allocation, region heads, read tags
    * - ``bl_segbuf_desc_queue``
-     - two-entry descriptor queue and start-word tracking of one channel
+     - two-entry descriptor queue of one channel, with its shown count and the
+       start word of its head
 
 Banks and layout
 ----------------
@@ -49,14 +50,15 @@ from flops. A pop moves the second entry forward, and a push and a pop in the
 same cycle are accepted even when the queue is full. Each entry is loaded
 through its own ``bl_clock_gate``.
 
-The queue also tracks where each segment starts. After reset the first segment
-of a channel starts at word 0, and each pushed descriptor advances the channel
-tail by ``ceil(L / 8)`` words (a zero-length segment does not move it).
-``desc_free`` is ``2`` minus the entry count, taken from registers.
+An entry holds only ``seg_desc_t`` (length, sop, eop and tuser). The start
+word of the head, ``desc_word``, is kept once per channel. It is word 0 after
+reset, and each pop advances it by ``ceil(L / 8)`` words of the popped
+segment (a zero-length segment does not move it). ``desc_free`` is ``2``
+minus the entry count, taken from registers.
 
 Ingress pushes a descriptor when the segment closes, which can be before its
 last word is written, and reports each segment done in push order with
-``desc_done``. ``bl_segbuf`` counts the done entries per channel and raises
+``desc_done``. The queue counts the done entries and raises
 ``desc_valid`` only while that count is nonzero, so the scheduler never sees
 a segment whose data is still on its way. The count rises by one for each
 ``desc_done`` and falls by one for each ``desc_pop``, and a segment reported
@@ -66,27 +68,47 @@ Bank writes
 -----------
 
 Each ingress port asks for at most one bank at a time, for the next word of
-its region. Each bank has its own arbiter over the 16 ports. The arbiter
-serves urgent requests first, then plain requests, then early requests, and
-within a class the first port after the last one it granted. After reset the order starts at
-port 0. The grant is combinational and goes back to the port in the same
-cycle.
+its region. A port with a waiting word holds ``wr_early`` low and ``wr_req``
+high, both from its registers. A port with no waiting word holds ``wr_early``
+high, and it raises ``wr_req`` when it asks early for the bank of its open
+word, which may depend on its TVALID in the same cycle.
+
+Each bank has its own arbiter, and the four arbiters share one rotation. The
+rotation is port 0 after reset and moves on by one port every cycle, and the
+rotation order starts at that port and wraps from port 15 to port 0. In every
+cycle each bank picks one port from registered inputs only:
+
+#. the first port in rotation order with an urgent waiting word for the bank
+#. otherwise the first port in rotation order with a waiting word for the
+   bank
+#. otherwise the bank's early candidate, which is the first port in rotation
+   order that has ``wr_early`` high, names the bank, and had ``wr_req`` high
+   in the previous cycle
+
+The picked port is granted when its ``wr_req`` is high. The grant is
+combinational and goes back to the port in the same cycle. Because the pick
+sees no TVALID, a port's grant depends on its own TVALID through one gate and
+never on that of another port. An early request that is not its bank's
+candidate is not granted, and the port writes its word later as a waiting
+word. A port that takes a beat every cycle asks in every cycle, so it stays a
+candidate.
 
 In the cycle after the grant the bank writes the word, unless the granted
 port leaves ``wr_commit`` low because its early request found no word. The
-granted ports of each bank are registered one-hot, and the bank's data and last byte index are
-selected from the ports' buffers by an AND-OR over that one-hot value. Word
-``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and in slot ``k mod 2`` of
-the port's buffer, so bank ``b`` only ever reads slot ``(b - c) mod 2`` of
-port ``c`` and needs no further selection. The row, ``c * 8 + k / 4``, is
-formed from the grant and the requested word and registered beside it.
+granted ports of each bank are registered one-hot, and the bank's data and
+last byte index are selected from the ports' buffers by an AND-OR over that
+one-hot value. Word ``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and
+in slot ``k mod 2`` of the port's buffer, so bank ``b`` only ever reads slot
+``(b - c) mod 2`` of port ``c`` and needs no further selection. The row,
+``c * 8 + k / 4``, is formed from the grant and the requested word and
+registered beside it.
 
-A port whose request is urgent waits fewer than 16 cycles, because an urgent
-request stays up until it is granted and the urgent requests are served in
-round-robin order. A plain request can wait longer while other ports are
-urgent. Ingress raises urgency for every word that blocks a beat or ends a
-closed segment, so a plain request becomes urgent by the hold-timer close of
-its segment at the latest.
+A port whose waiting word is urgent is granted within 16 cycles, because an
+urgent request stays up until it is granted and the rotation reaches its port
+within 16 cycles. A waiting word that is not urgent can wait longer while
+other ports are urgent. Ingress raises urgency for every word that blocks a
+beat or ends a closed segment, so a waiting word becomes urgent by the
+hold-timer close of its segment at the latest.
 
 Read window and allocator
 -------------------------

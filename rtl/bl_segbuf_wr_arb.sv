@@ -4,37 +4,30 @@ module bl_segbuf_wr_arb #(
   input  logic             i_clk,
   input  logic             i_rst_n,
   input  logic [PORTS-1:0] i_req,
+  input  logic [PORTS-1:0] i_waiting,
   input  logic [PORTS-1:0] i_urgent,
-  input  logic [PORTS-1:0] i_early,
+  input  logic [PORTS-1:0] i_candidate,
+  input  logic [PORTS-1:0] i_first,
   output logic [PORTS-1:0] o_grant
 );
 
-  // urgent requests first, early requests last, and within a class the ports
-  // after the last grant first
-  logic [PORTS-1:0] after_r;
+  // urgent waiting words, then waiting words, then early candidates
   logic [PORTS-1:0] urgent;
-  logic [PORTS-1:0] plain;
-  logic [PORTS-1:0] candidates;
+  logic [PORTS-1:0] pool;
   logic [PORTS-1:0] upper;
   logic [PORTS-1:0] upper_first;
   logic [PORTS-1:0] lower_first;
+  logic [PORTS-1:0] pick;
 
-  assign urgent      = i_req & i_urgent;
-  assign plain       = i_req & ~i_early;
-  assign candidates  = (urgent != '0) ? urgent : (plain != '0) ? plain : i_req;
-  assign upper       = candidates & after_r;
+  assign urgent      = i_waiting & i_urgent;
+  assign pool        = (urgent != '0) ? urgent : (i_waiting != '0) ? i_waiting : i_candidate;
+  assign upper       = pool & i_first;
   assign upper_first = upper & (~upper + 1'b1);
-  assign lower_first = candidates & (~candidates + 1'b1);
-  assign o_grant     = (upper != '0) ? upper_first : lower_first;
+  assign lower_first = pool & (~pool + 1'b1);
+  assign pick        = (upper != '0) ? upper_first : lower_first;
 
-  // ports strictly above the granted one
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      after_r <= '0;
-    end else if (o_grant != '0) begin
-      after_r <= ~((o_grant << 1) - 1'b1) & ~o_grant;
-    end
-  end
+  // only the port's own request follows the pick
+  assign o_grant     = pick & i_req;
 
 `ifndef SYNTHESIS
   logic [PORTS-1:0][$clog2(PORTS+1)-1:0] wait_r;
@@ -53,13 +46,13 @@ module bl_segbuf_wr_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
   else $error("wr_arb: several grants %b", o_grant);
 
-  a_grant_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
-  else $error("wr_arb: grant without a request");
+  a_waiting_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_waiting & ~i_req) == '0)
+  else $error("wr_arb: waiting word without a request");
 
-  a_work_conserving :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req != '0 |-> o_grant != '0)
-  else $error("wr_arb: requests left idle");
+  a_waiting_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_waiting != '0 |-> o_grant != '0)
+  else $error("wr_arb: waiting words left idle");
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
     // an urgent request stays urgent until it is granted
