@@ -76,14 +76,21 @@ word, which may depend on its TVALID in the same cycle.
 Each bank has its own arbiter, and the four arbiters share one rotation. The
 rotation is port 0 after reset and moves on by one port every cycle, and the
 rotation order starts at that port and wraps from port 15 to port 0. In every
-cycle each bank picks one port from registered inputs only:
+cycle each bank picks the first port in rotation order from the highest class
+below that has a member, using registered inputs only.
 
-#. the first port in rotation order with an urgent waiting word for the bank
-#. otherwise the first port in rotation order with a waiting word for the
-   bank
-#. otherwise the bank's early candidate, which is the first port in rotation
-   order that has ``wr_early`` high, names the bank, and had ``wr_req`` high
-   in the previous cycle
+.. list-table:: Write request classes of port ``c`` at bank ``b``, highest first
+   :header-rows: 1
+
+   * - class
+     - condition
+   * - urgent waiting word
+     - ``wr_early[c]`` low, ``wr_bank[c]`` names ``b``, ``wr_urgent[c]`` high
+   * - waiting word
+     - ``wr_early[c]`` low, ``wr_bank[c]`` names ``b``
+   * - early candidate
+     - ``wr_early[c]`` high, ``wr_bank[c]`` names ``b``, ``wr_req[c]`` high in
+       the previous cycle
 
 The picked port is granted when its ``wr_req`` is high. The grant is
 combinational and goes back to the port in the same cycle. Because the pick
@@ -103,7 +110,7 @@ in slot ``k mod 2`` of the port's buffer, so bank ``b`` only ever reads slot
 ``c * 8 + k / 4``, is formed from the grant and the requested word and
 registered beside it.
 
-A port whose waiting word is urgent is granted within 16 cycles, because an
+A port whose waiting word is urgent waits fewer than 16 cycles, because an
 urgent request stays up until it is granted and the rotation reaches its port
 within 16 cycles. A waiting word that is not urgent can wait longer while
 other ports are urgent. Ingress raises urgency for every word that blocks a
@@ -175,9 +182,9 @@ Assertions
    * - module
      - assertion
    * - ``bl_segbuf_wr_arb``
-     - at most one grant, a grant only for a request, some grant whenever a
-       port requests, an urgent request kept until its grant, and an urgent
-       request granted within 16 cycles
+     - at most one grant, a request with every waiting word, some grant
+       whenever a word waits, an urgent request kept until its grant, and an
+       urgent request granted within 16 cycles
    * - ``bl_segbuf_rd_alloc``
      - push only when ready, length 1 to 56, channel in range, no bank twice,
        banks only of the next words up to the last, taken in word order
@@ -185,11 +192,11 @@ Assertions
        order, grant within four cycles, at most one ready entry per channel,
        words freed at ``region_head``
    * - ``bl_segbuf_desc_queue``
-     - no overflow, no underflow, length at most 56
+     - no overflow, no underflow, shown count at most the entry count, length
+       at most 56
    * - ``bl_segbuf``
      - a write only with a one-hot select, a grant only for a request, region
-       never overfilled, shown count at most the queue count, a pop only of a
-       shown descriptor, reads inside and writes outside the shown words, no
+       never overfilled, a pop only of a shown descriptor, reads inside and writes outside the shown words, no
        read and write of one row, at most one pop per cycle
 
 Verification
@@ -202,14 +209,15 @@ random time after the segment opens, often before its words are written,
 loads the words into the two slots of each port, asks for one word at a time
 with random delays and random urgency (kept until the grant, and forced after
 eight cycles), raises early requests at random from ports with no word ready
-and leaves their grants uncommitted, and reports segments done in order at random times after
-their last word was written. Its first 40 segments per channel run in
+and leaves their grants uncommitted, holds ``wr_early`` high on every port
+without a waiting request, and reports segments done in order at random times
+after their last word was written. Its first 40 segments per channel run in
 lockstep, with equal tails on all 16 channels. A reset is applied in the
 middle of traffic and the run continues. Its checks are written from the
 rules on this page, not from the RTL:
 
-* every grant equal to that of a round-robin model of each bank with urgent
-  requests first and early requests last, no two ports granted one bank, and every urgent request
+* every grant equal to that of a model of the request classes and the shared
+  rotation above, no two ports granted one bank, and every urgent request
   granted within 16 cycles
 * ``desc_valid`` equal to the model's count of done and unpopped segments in
   every cycle
