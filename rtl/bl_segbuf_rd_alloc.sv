@@ -174,9 +174,6 @@ module bl_segbuf_rd_alloc #(
       valid_nxt[push_slot] = 1'b1;
       after_nxt[push_slot] = push_after;
     end
-    for (int e = 0; e < ENTRIES; e++) begin
-      after_nxt[e][e] = 1'b0;
-    end
   end
 
   always_ff @(posedge i_clk) begin
@@ -202,7 +199,7 @@ module bl_segbuf_rd_alloc #(
         index_r[e]     <= '0;
         last_byte_r[e] <= i_push_len - 1'b1;
         tag_r[e]       <= i_push_tag;
-      end else begin
+      end else if (granted[e]) begin
         word_r[e]  <= word_r[e] + WORD_WIDTH'(words[e]);
         index_r[e] <= index_r[e] + words[e];
       end
@@ -282,7 +279,7 @@ module bl_segbuf_rd_alloc #(
     for (int c = 0; c < NUM_CHANNELS; c++) begin
       head_step[c] = '0;
       for (int e = 0; e < ENTRIES; e++) begin
-        if (channel_r[e] == CHANNEL_WIDTH'(c)) begin
+        if (valid_r[e] && channel_r[e] == CHANNEL_WIDTH'(c)) begin
           head_step[c] = head_step[c] | step[e];
         end
       end

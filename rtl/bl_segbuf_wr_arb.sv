@@ -15,19 +15,28 @@ module bl_segbuf_wr_arb #(
   logic [PORTS-1:0] urgent;
   logic [PORTS-1:0] pool;
   logic [PORTS-1:0] upper;
-  logic [PORTS-1:0] upper_first;
-  logic [PORTS-1:0] lower_first;
   logic [PORTS-1:0] pick;
 
-  assign urgent      = i_waiting & i_urgent;
-  assign pool        = (urgent != '0) ? urgent : (i_waiting != '0) ? i_waiting : i_candidate;
-  assign upper       = pool & i_first;
-  assign upper_first = upper & (~upper + 1'b1);
-  assign lower_first = pool & (~pool + 1'b1);
-  assign pick        = (upper != '0) ? upper_first : lower_first;
+  assign urgent = i_waiting & i_urgent;
+  assign pool   = (urgent != '0) ? urgent : (i_waiting != '0) ? i_waiting : i_candidate;
+  assign upper  = pool & i_first;
+
+  // first member from the rotation on, else the first from port 0
+  always_comb begin
+    logic upper_before;
+    logic pool_before;
+
+    upper_before = 1'b0;
+    pool_before  = 1'b0;
+    for (int p = 0; p < PORTS; p++) begin
+      pick[p]      = pool[p] && (i_first[p] ? !upper_before : upper == '0 && !pool_before);
+      upper_before = upper_before || upper[p];
+      pool_before  = pool_before || pool[p];
+    end
+  end
 
   // only the port's own request follows the pick
-  assign o_grant     = pick & i_req;
+  assign o_grant = pick & i_req;
 
 `ifndef SYNTHESIS
   logic [PORTS-1:0][$clog2(PORTS+1)-1:0] wait_r;
