@@ -258,32 +258,40 @@ Verilator with random pushes that follow the push rules.
    * - run
      - result
    * - ``make unit-segbuf_alloc``, seeds 1 to 5
-     - pass, longest write wait 11 to 15 cycles (any request, urgent or
+     - pass, longest write wait 13 to 16 cycles (any request, urgent or
        not), longest read wait 4 cycles
    * - saturated read bandwidth, printed by ``make unit-segbuf_alloc``
-     - 29.6 to 30.0 bytes per cycle over seeds 1 to 5, out of 32
+     - 29.3 to 29.8 bytes per cycle over seeds 1 to 5, out of 32
    * - ``make formal`` (``rd_alloc``)
      - pass, unbounded, about 3 s
-   * - ``make cells UNIT=bl_segbuf``
-     - 14,824 generic cells, 1,135 flops, RAM macros excluded
+   * - ``make cells UNIT=bl_segbuf MAP=asap7``
+     - 8,774 cells, 935 flops, RAM macros excluded
 
-.. list-table:: Generic cells by block (``make cells`` of each module alone)
+.. list-table:: ASAP7 cells by block (``make cells MAP=asap7`` of each module alone)
    :header-rows: 1
 
    * - block
      - cells
+     - flops
    * - read window and allocator (``bl_segbuf_rd_alloc``)
-     - 2,825
-   * - 16 descriptor queues
-     - 1,664
-   * - four write arbiters
-     - 1,188
-   * - four bank write selects, rows, enables and shown counts
-     - about 9,100
+     - 2,907
+     - 291
+   * - 16 descriptor queues (122 each)
+     - 1,952
+     - 528
+   * - four write arbiters (192 each)
+     - 768
+     - 0
+   * - bank write selects, rows, enables, rotation and request masks (the
+       rest of the unit mapped whole)
+     - about 3,100
+     - 116
 
-The bank write selects take most of the unit. Each is a 16-way AND-OR of 67
-bits (data and last byte index), which the generic count prices at two gates
-per input and the ASAP7 mapping at about one cell per input pair. ``make synth``
-maps the unit to 9,265 ASAP7 cells against a budget of 4,500. The read allocator and the descriptor queues alone
-come to about 5,000 of them, so the unit cannot reach its line with the write
-selects the plan asks for.
+The unit is mapped whole with the flow's delay-driven script, so the blocks
+alone do not add up exactly, and a small change in one block can move the
+total by several hundred cells either way. The four write selects are 16-way AND-ORs
+of 67 bits (data and last byte index) with select lines that each drive 67
+gates, and they take about 2,600 cells with their buffer trees. Trial mappings
+of the read allocator without them put the region heads at about 900 cells
+and the 8-bit read tags at about 300. The unit stays about 4,300 cells over its budget of 4,500, and
+``make synth`` was not rerun for this version.

@@ -66,7 +66,7 @@ module bl_segbuf #(
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] select_r;
   logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] addr_nxt;
 
-  // A port with wr_early low has a waiting word and asks from registers. An
+  // a port with wr_early low has a waiting word and asks from registers. An
   // early request can win only as its bank's candidate, chosen from the ports
   // that asked in the previous cycle, so no TVALID reaches another port's grant.
   logic [NUM_CHANNELS-1:0]                   requested_r;
