@@ -14,14 +14,15 @@ microarchitecture page.
    * - module
      - contents
    * - ``bl_segbuf``
-     - the four banks, the bank write selects, one descriptor queue per
-       channel with its shown count, the read-write hazard assertions
+     - the four banks, the bank write selects, the shared write rotation, one
+       descriptor queue per channel, the read-write hazard assertions
    * - ``bl_segbuf_wr_arb``
-     - the round-robin write arbiter of one bank
+     - the write arbiter of one bank
    * - ``bl_segbuf_rd_alloc``
      - read window of four entries, bank allocation, region heads, read tags
    * - ``bl_segbuf_desc_queue``
-     - two-entry descriptor queue and start-word tracking of one channel
+     - two-entry descriptor queue of one channel, with its shown count and the
+       start word of its head
 
 Banks and layout
 ----------------
@@ -49,14 +50,15 @@ from flops. A pop moves the second entry forward, and a push and a pop in the
 same cycle are accepted even when the queue is full. Each entry is loaded
 through its own ``bl_clock_gate``.
 
-The queue also tracks where each segment starts. After reset the first segment
-of a channel starts at word 0, and each pushed descriptor advances the channel
-tail by ``ceil(L / 8)`` words (a zero-length segment does not move it).
-``desc_free`` is ``2`` minus the entry count, taken from registers.
+An entry holds only ``seg_desc_t`` (length, sop, eop and tuser). The start
+word of the head, ``desc_word``, is kept once per channel. It is word 0 after
+reset, and each pop advances it by ``ceil(L / 8)`` words of the popped
+segment (a zero-length segment does not move it). ``desc_free`` is ``2``
+minus the entry count, taken from registers.
 
 Ingress pushes a descriptor when the segment closes, which can be before its
 last word is written, and reports each segment done in push order with
-``desc_done``. ``bl_segbuf`` counts the done entries per channel and raises
+``desc_done``. The queue counts the done entries and raises
 ``desc_valid`` only while that count is nonzero, so the scheduler never sees
 a segment whose data is still on its way. The count rises by one for each
 ``desc_done`` and falls by one for each ``desc_pop``, and a segment reported
@@ -66,27 +68,54 @@ Bank writes
 -----------
 
 Each ingress port asks for at most one bank at a time, for the next word of
-its region. Each bank has its own arbiter over the 16 ports. The arbiter
-serves urgent requests first, then plain requests, then early requests, and
-within a class the first port after the last one it granted. After reset the order starts at
-port 0. The grant is combinational and goes back to the port in the same
-cycle.
+its region. A port with a waiting word holds ``wr_early`` low and ``wr_req``
+high, both from its registers. A port with no waiting word holds ``wr_early``
+high, and it raises ``wr_req`` when it asks early for the bank of its open
+word, which may depend on its TVALID in the same cycle.
+
+Each bank has its own arbiter, and the four arbiters share one rotation. The
+rotation is port 0 after reset and moves on by one port every cycle, and the
+rotation order starts at that port and wraps from port 15 to port 0. In every
+cycle each bank picks the first port in rotation order from the highest class
+below that has a member, using registered inputs only.
+
+.. list-table:: Write request classes of port ``c`` at bank ``b``, highest first
+   :header-rows: 1
+
+   * - class
+     - condition
+   * - urgent waiting word
+     - ``wr_early[c]`` low, ``wr_bank[c]`` names ``b``, ``wr_urgent[c]`` high
+   * - waiting word
+     - ``wr_early[c]`` low, ``wr_bank[c]`` names ``b``
+   * - early candidate
+     - ``wr_early[c]`` high, ``wr_bank[c]`` names ``b``, ``wr_req[c]`` high in
+       the previous cycle
+
+The picked port is granted when its ``wr_req`` is high. The grant is
+combinational and goes back to the port in the same cycle. Because the pick
+sees no TVALID, a port's grant depends on its own TVALID through one gate and
+never on that of another port. An early request that is not its bank's
+candidate is not granted, and the port writes its word later as a waiting
+word. A port that takes a beat every cycle asks in every cycle, so it stays a
+candidate.
 
 In the cycle after the grant the bank writes the word, unless the granted
 port leaves ``wr_commit`` low because its early request found no word. The
-granted ports of each bank are registered one-hot, and the bank's data and last byte index are
-selected from the ports' buffers by an AND-OR over that one-hot value. Word
-``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and in slot ``k mod 2`` of
-the port's buffer, so bank ``b`` only ever reads slot ``(b - c) mod 2`` of
-port ``c`` and needs no further selection. The row, ``c * 8 + k / 4``, is
-formed from the grant and the requested word and registered beside it.
+granted ports of each bank are registered one-hot, and the bank's data and
+last byte index are selected from the ports' buffers by an AND-OR over that
+one-hot value. Word ``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and
+in slot ``k mod 2`` of the port's buffer, so bank ``b`` only ever reads slot
+``(b - c) mod 2`` of port ``c`` and needs no further selection. The row,
+``c * 8 + k / 4``, is formed from the grant and the requested word and
+registered beside it.
 
-A port whose request is urgent waits fewer than 16 cycles, because an urgent
-request stays up until it is granted and the urgent requests are served in
-round-robin order. A plain request can wait longer while other ports are
-urgent. Ingress raises urgency for every word that blocks a beat or ends a
-closed segment, so a plain request becomes urgent by the hold-timer close of
-its segment at the latest.
+A port whose waiting word is urgent waits fewer than 16 cycles, because an
+urgent request stays up until it is granted and the rotation reaches its port
+within 16 cycles. A waiting word that is not urgent can wait longer while
+other ports are urgent. Ingress raises urgency for every word that blocks a
+beat or ends a closed segment, so a waiting word becomes urgent by the
+hold-timer close of its segment at the latest.
 
 Read window and allocator
 -------------------------
@@ -153,9 +182,9 @@ Assertions
    * - module
      - assertion
    * - ``bl_segbuf_wr_arb``
-     - at most one grant, a grant only for a request, some grant whenever a
-       port requests, an urgent request kept until its grant, and an urgent
-       request granted within 16 cycles
+     - at most one grant, a request with every waiting word, some grant
+       whenever a word waits, an urgent request kept until its grant, and an
+       urgent request granted within 16 cycles
    * - ``bl_segbuf_rd_alloc``
      - push only when ready, length 1 to 56, channel in range, no bank twice,
        banks only of the next words up to the last, taken in word order
@@ -163,11 +192,11 @@ Assertions
        order, grant within four cycles, at most one ready entry per channel,
        words freed at ``region_head``
    * - ``bl_segbuf_desc_queue``
-     - no overflow, no underflow, length at most 56
+     - no overflow, no underflow, shown count at most the entry count, length
+       at most 56
    * - ``bl_segbuf``
      - a write only with a one-hot select, a grant only for a request, region
-       never overfilled, shown count at most the queue count, a pop only of a
-       shown descriptor, reads inside and writes outside the shown words, no
+       never overfilled, a pop only of a shown descriptor, reads inside and writes outside the shown words, no
        read and write of one row, at most one pop per cycle
 
 Verification
@@ -180,14 +209,15 @@ random time after the segment opens, often before its words are written,
 loads the words into the two slots of each port, asks for one word at a time
 with random delays and random urgency (kept until the grant, and forced after
 eight cycles), raises early requests at random from ports with no word ready
-and leaves their grants uncommitted, and reports segments done in order at random times after
-their last word was written. Its first 40 segments per channel run in
+and leaves their grants uncommitted, holds ``wr_early`` high on every port
+without a waiting request, and reports segments done in order at random times
+after their last word was written. Its first 40 segments per channel run in
 lockstep, with equal tails on all 16 channels. A reset is applied in the
 middle of traffic and the run continues. Its checks are written from the
 rules on this page, not from the RTL:
 
-* every grant equal to that of a round-robin model of each bank with urgent
-  requests first and early requests last, no two ports granted one bank, and every urgent request
+* every grant equal to that of a model of the request classes and the shared
+  rotation above, no two ports granted one bank, and every urgent request
   granted within 16 cycles
 * ``desc_valid`` equal to the model's count of done and unpopped segments in
   every cycle
@@ -228,32 +258,40 @@ Verilator with random pushes that follow the push rules.
    * - run
      - result
    * - ``make unit-segbuf_alloc``, seeds 1 to 5
-     - pass, longest write wait 11 to 15 cycles (any request, urgent or
+     - pass, longest write wait 13 to 16 cycles (any request, urgent or
        not), longest read wait 4 cycles
    * - saturated read bandwidth, printed by ``make unit-segbuf_alloc``
-     - 29.6 to 30.0 bytes per cycle over seeds 1 to 5, out of 32
+     - 29.3 to 29.8 bytes per cycle over seeds 1 to 5, out of 32
    * - ``make formal`` (``rd_alloc``)
      - pass, unbounded, about 3 s
-   * - ``make cells UNIT=bl_segbuf``
-     - 14,824 generic cells, 1,135 flops, RAM macros excluded
+   * - ``make cells UNIT=bl_segbuf MAP=asap7``
+     - 8,774 cells, 935 flops, RAM macros excluded
 
-.. list-table:: Generic cells by block (``make cells`` of each module alone)
+.. list-table:: ASAP7 cells by block (``make cells MAP=asap7`` of each module alone)
    :header-rows: 1
 
    * - block
      - cells
+     - flops
    * - read window and allocator (``bl_segbuf_rd_alloc``)
-     - 2,825
-   * - 16 descriptor queues
-     - 1,664
-   * - four write arbiters
-     - 1,188
-   * - four bank write selects, rows, enables and shown counts
-     - about 9,100
+     - 2,907
+     - 291
+   * - 16 descriptor queues (122 each)
+     - 1,952
+     - 528
+   * - four write arbiters (192 each)
+     - 768
+     - 0
+   * - bank write selects, rows, enables, rotation and request masks (the
+       rest of the unit mapped whole)
+     - about 3,100
+     - 116
 
-The bank write selects take most of the unit. Each is a 16-way AND-OR of 67
-bits (data and last byte index), which the generic count prices at two gates
-per input and the ASAP7 mapping at about one cell per input pair. ``make synth``
-maps the unit to 9,265 ASAP7 cells against a budget of 4,500. The read allocator and the descriptor queues alone
-come to about 5,000 of them, so the unit cannot reach its line with the write
-selects the plan asks for.
+The unit is mapped whole with the flow's delay-driven script, so the blocks
+alone do not add up exactly, and a small change in one block can move the
+total by several hundred cells either way. The four write selects are 16-way AND-ORs
+of 67 bits (data and last byte index) with select lines that each drive 67
+gates, and they take about 2,600 cells with their buffer trees. Trial mappings
+of the read allocator without them put the region heads at about 900 cells
+and the 8-bit read tags at about 300. The unit stays about 4,300 cells over its budget of 4,500, and
+``make synth`` was not rerun for this version.
