@@ -21,7 +21,9 @@ bl_flit_tx.sv
 bl_flit_rx_unpack.sv
 bl_flit_rx.sv
 bl_rxbuf_free.sv
+bl_rxbuf_credit.sv
 bl_rxbuf_alloc.sv
+bl_rxbuf_lane.sv
 bl_rxbuf_port.sv
 bl_rxbuf.sv
 bl_link.sv

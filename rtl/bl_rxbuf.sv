@@ -11,6 +11,7 @@ module bl_rxbuf #(
     input logic                                              i_piece_last,
     input logic             [bl_pkg::FLIT_PAYLOAD_WIDTH-1:0] i_piece_data,
     input logic             [bl_pkg::FLIT_PAYLOAD_BYTES-1:0] i_piece_mask,
+    input logic             [     bl_pkg::SEG_LEN_WIDTH-1:0] i_piece_offset,
 
     output logic [NUM_CHANNELS-1:0]                              o_m_axis_tvalid,
     input  logic [NUM_CHANNELS-1:0]                              i_m_axis_tready,
@@ -27,142 +28,127 @@ module bl_rxbuf #(
   import bl_pkg::*;
 
   localparam int unsigned SLOT_WIDTH = $clog2(RX_SLOTS);
-  localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
+  localparam int unsigned CHANNEL_WIDTH = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
   localparam int unsigned NUM_BANKS = RXBUF_DATA_BANKS;
   localparam int unsigned NUM_LANES = EGRESS_LANES;
   localparam int unsigned WORD_WIDTH = $clog2(NUM_BANKS);
   localparam int unsigned WORD_BITS = 64;
   localparam int unsigned WORD_BYTES = WORD_BITS / 8;
   localparam int unsigned NUM_CLASSES = CC_TUNNEL_REQ;
-  localparam int unsigned HDR_BITS = $bits(seg_hdr_t);
+  localparam int unsigned CLASS_WIDTH = $clog2(NUM_CLASSES);
+  localparam int unsigned DROP_DELAY = 3;
 
   typedef logic [SLOT_WIDTH-1:0] slot_t;
+  typedef logic [CLASS_WIDTH-1:0] class_t;
+
+  // stored with the segment in the metadata bank
+  typedef struct packed {
+    logic [SEG_LEN_WIDTH-1:0] offset;
+    seg_hdr_t hdr;
+  } meta_t;
+
+  localparam int unsigned META_BITS = $bits(meta_t);
 
   // piece intake
-  logic                                                   piece_live;
-  logic                                                   piece_new;
-  logic                                                   piece_more;
-  logic          [CHANNEL_WIDTH-1:0]                      piece_channel;
-  logic                                                   allowed;
-  logic                                                   take;
-  logic                                                   drop_full;
-  logic                                                   drop_no_sop;
-  logic                                                   write_en;
-  slot_t                                                  write_slot;
-  logic                                                   link;
-  // reserved and channel fields of a stored header are not needed again
-  /* verilator lint_off UNUSEDSIGNAL */
-  seg_hdr_t                                               link_hdr;
-  seg_hdr_t                                               meta_hdr;
-  /* verilator lint_on UNUSEDSIGNAL */
-  logic          [CHANNEL_WIDTH-1:0]                      link_channel;
-
-  logic                                                   open_valid_r;
-  logic                                                   open_drop_r;
-  slot_t                                                  open_slot_r;
-  seg_hdr_t                                               open_hdr_r;
-  logic          [ NUM_CHANNELS-1:0]                      in_packet_nxt;
-  logic          [ NUM_CHANNELS-1:0]                      in_packet_r;
-  logic                                                   seg_drop_r;
-
-  logic                                                   ready_valid;
-  slot_t                                                  ready_slot;
-  logic          [     RX_SLOTS-1:0]                      release_map;
-  logic          [     RX_SLOTS-1:0]                      free_map;
-
-  // per-port signals
-  logic          [ NUM_CHANNELS-1:0]                      port_link;
-  logic          [ NUM_CHANNELS-1:0]                      port_link_write;
-  slot_t         [ NUM_CHANNELS-1:0]                      port_tail;
-  logic          [ NUM_CHANNELS-1:0]                      port_start_req;
-  logic          [ NUM_CHANNELS-1:0]                      port_start;
-  slot_t         [ NUM_CHANNELS-1:0]                      port_head;
-  logic          [ NUM_CHANNELS-1:0]                      port_next_read;
-  logic          [ NUM_CHANNELS-1:0]                      port_commit;
-  logic          [ NUM_CHANNELS-1:0]                      port_req;
-  logic          [ NUM_CHANNELS-1:0][     WORD_WIDTH-1:0] port_word;
-  slot_t         [ NUM_CHANNELS-1:0]                      port_slot;
-  logic          [ NUM_CHANNELS-1:0][     WORD_BYTES-1:0] port_keep;
-  logic          [ NUM_CHANNELS-1:0]                      port_end;
-  logic          [ NUM_CHANNELS-1:0]                      port_last;
-  logic          [ NUM_CHANNELS-1:0][AXIS_USER_WIDTH-1:0] port_user;
-  logic          [ NUM_CHANNELS-1:0]                      port_pool;
-  logic          [ NUM_CHANNELS-1:0]                      port_grant;
-  logic          [ NUM_CHANNELS-1:0]                      port_land;
-  logic          [ NUM_CHANNELS-1:0][      WORD_BITS-1:0] port_land_data;
-  logic          [ NUM_CHANNELS-1:0][     WORD_BYTES-1:0] port_land_keep;
-  logic          [ NUM_CHANNELS-1:0]                      port_land_last;
-  logic          [ NUM_CHANNELS-1:0][AXIS_USER_WIDTH-1:0] port_land_user;
-
-  // segment shapes
-  logic          [   WORD_WIDTH-1:0]                      link_last_word;
-  logic          [   WORD_BYTES-1:0]                      link_tail_keep;
-  logic                                                   link_skip;
-  logic          [   WORD_WIDTH-1:0]                      meta_last_word;
-  logic          [   WORD_BYTES-1:0]                      meta_tail_keep;
-  logic                                                   meta_skip;
+  logic                                                piece_live;
+  logic                                                piece_new;
+  logic                                                piece_more;
+  logic          [CHANNEL_WIDTH-1:0]                   piece_channel;
+  logic                                                allowed;
+  logic                                                take;
+  logic                                                drop;
+  logic                                                write_en;
+  slot_t                                               write_slot;
+  logic                                                link;
+  seg_hdr_t                                            link_hdr;
+  logic          [SEG_LEN_WIDTH-1:0]                   link_offset;
+  logic          [CHANNEL_WIDTH-1:0]                   link_channel;
+  logic          [ NUM_CHANNELS-1:0]                   in_packet_nxt;
+  logic          [ NUM_CHANNELS-1:0]                   in_packet_r;
+  logic                                                open_valid_r;
+  logic                                                open_drop_r;
+  slot_t                                               open_slot_r;
+  seg_hdr_t                                            open_hdr_r;
+  logic          [SEG_LEN_WIDTH-1:0]                   open_offset_r;
+  logic                                                ready_valid;
+  slot_t                                               ready_slot;
 
   // banks
-  logic          [    NUM_BANKS-1:0]                      data_rd_en;
-  slot_t         [    NUM_BANKS-1:0]                      data_rd_addr;
-  logic          [    NUM_BANKS-1:0][      WORD_BITS-1:0] data_rd_data;
-  logic          [    NUM_BANKS-1:0]                      data_wr_en;
-  logic          [    NUM_BANKS-1:0][      WORD_BITS-1:0] data_wr_mask;
-  logic                                                   meta_rd_en;
-  slot_t                                                  meta_rd_addr;
-  logic                                                   link_rd_en;
+  logic          [    NUM_BANKS-1:0]                   data_wr_en;
+  logic          [    NUM_BANKS-1:0][   WORD_BITS-1:0] data_wr_mask;
+  logic          [    NUM_BANKS-1:0]                   data_rd_en;
+  slot_t         [    NUM_BANKS-1:0]                   data_rd_addr;
+  logic          [    NUM_BANKS-1:0][   WORD_BITS-1:0] data_rd_data;
+  logic                                                meta_rd_en;
+  slot_t                                               meta_rd_addr;
+  logic                                                link_rd_en;
+  logic                                                link_wr_en;
+  slot_t                                               link_wr_addr;
   // the metadata and link words use only their low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [    WORD_BITS-1:0]                      meta_rd_data;
-  logic          [    WORD_BITS-1:0]                      link_rd_data;
+  logic          [    WORD_BITS-1:0]                   meta_rd_data;
+  logic          [    WORD_BITS-1:0]                   link_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic                                                   link_wr_en;
-  slot_t                                                  link_wr_addr;
-  slot_t                                                  next_slot;
-  slot_t                                                  commit_slot;
 
-  // egress allocation and lanes
-  logic          [    NUM_BANKS-1:0]                      bank_grant;
-  logic          [    NUM_BANKS-1:0][   NUM_CHANNELS-1:0] bank_port;
-  logic          [    NUM_LANES-1:0][      NUM_BANKS-1:0] lane_bank;
-  logic          [    NUM_LANES-1:0][   NUM_CHANNELS-1:0] lane_port;
-  logic          [    NUM_LANES-1:0]                      lane_valid_r;
-  logic          [    NUM_LANES-1:0][   NUM_CHANNELS-1:0] lane_port_r;
-  logic          [    NUM_LANES-1:0][      NUM_BANKS-1:0] lane_bank_r;
-  logic          [    NUM_LANES-1:0][     WORD_BYTES-1:0] lane_keep_r;
-  logic          [    NUM_LANES-1:0]                      lane_last_r;
-  logic          [    NUM_LANES-1:0]                      lane_end_r;
-  logic          [    NUM_LANES-1:0][AXIS_USER_WIDTH-1:0] lane_user_r;
-  slot_t         [    NUM_LANES-1:0]                      lane_slot_r;
-  logic          [    NUM_LANES-1:0]                      lane_pool_r;
-  logic          [    NUM_LANES-1:0][      WORD_BITS-1:0] lane_data;
+  // segment fetch and load bus
+  logic          [ NUM_CHANNELS-1:0]                   fetch_grant;
+  logic          [CHANNEL_WIDTH-1:0]                   fetch_rot_r;
+  logic                                                fetch_valid_r;
+  slot_t                                               fetch_slot_r;
+  meta_t                                               fetched;
+  // reserved and channel fields are not needed once the segment is linked
+  /* verilator lint_off UNUSEDSIGNAL */
+  seg_hdr_t                                            load_hdr;
+  /* verilator lint_on UNUSEDSIGNAL */
+  logic          [SEG_LEN_WIDTH-1:0]                   load_offset;
+  slot_t                                               load_slot;
+  logic          [   WORD_WIDTH-1:0]                   load_left;
+  logic          [                3:0]                 load_tail;
+  logic          [SEG_LEN_WIDTH-1:0]                   last_byte;
 
-  // credits
-  logic          [  NUM_CLASSES-1:0][                1:0] credit_inc;
-  credit_count_t [  NUM_CLASSES-1:0]                      credit_r;
+  // ports
+  logic          [ NUM_CHANNELS-1:0]                   port_link;
+  logic          [ NUM_CHANNELS-1:0]                   port_link_write;
+  slot_t         [ NUM_CHANNELS-1:0]                   port_tail;
+  logic          [ NUM_CHANNELS-1:0]                   port_fetch_req;
+  slot_t         [ NUM_CHANNELS-1:0]                   port_head;
+  logic          [ NUM_CHANNELS-1:0]                   port_head_linked;
+  logic          [ NUM_CHANNELS-1:0]                   port_req;
+  logic          [ NUM_CHANNELS-1:0][  WORD_WIDTH-1:0] port_word;
+  logic          [ NUM_CHANNELS-1:0]                   port_two;
+  logic          [ NUM_CHANNELS-1:0]                   port_end;
+  slot_t         [ NUM_CHANNELS-1:0]                   port_slot;
+  logic          [ NUM_CHANNELS-1:0][             2:0] port_shift;
+  logic          [ NUM_CHANNELS-1:0]                   port_pool;
+  logic          [ NUM_CHANNELS-1:0]                   port_grant;
+  logic          [ NUM_CHANNELS-1:0]                   port_land;
 
-  // last word index and the keep of that word
-  function automatic logic [WORD_WIDTH+WORD_BYTES-1:0] shape_of(
-      input logic [SEG_LEN_WIDTH-1:0] length);
-    logic [SEG_LEN_WIDTH-1:0] last_byte;
-    logic [WORD_BYTES-1:0] keep;
-    last_byte = length - 1'b1;
-    for (int k = 0; k < WORD_BYTES; k++) begin
-      keep[k] = 3'(k) <= last_byte[2:0];
-    end
-    if (length == '0) begin
-      return '0;
-    end
-    return {last_byte[SEG_LEN_WIDTH-1:3], keep};
-  endfunction
+  // lanes
+  logic          [    NUM_LANES-1:0][NUM_CHANNELS-1:0] lane_port;
+  logic          [    NUM_LANES-1:0]                   lane_high;
+  logic          [    NUM_LANES-1:0][             2:0] lane_shift;
+  logic          [    NUM_LANES-1:0][   WORD_BITS-1:0] lane_data;
 
-  function automatic logic [NUM_CLASSES-1:0] class_of(input logic pool,
-                                                      input logic [NUM_CHANNELS-1:0] port);
-    logic [NUM_CLASSES-1:0] hit;
-    hit = '0;
-    hit[CC_RESERVED_BASE+:NUM_CHANNELS] = pool ? '0 : port;
-    hit[CC_POOL_BASE+:NUM_CHANNELS] = pool ? port : '0;
-    return hit;
+  // release and credit return
+  logic                                                end_valid;
+  logic          [ NUM_CHANNELS-1:0]                   end_port;
+  slot_t                                               end_slot;
+  logic                                                end_pool;
+  logic                                                end_valid_r;
+  logic          [ NUM_CHANNELS-1:0]                   end_port_r;
+  slot_t                                               end_slot_r;
+  logic                                                end_pool_r;
+  class_t                                              end_class;
+  logic                                                release_valid_r;
+  slot_t                                               release_slot_r;
+  class_t                                              release_class_r;
+  logic          [   DROP_DELAY-1:0]                   drop_valid_r;
+  class_t        [   DROP_DELAY-1:0]                   drop_class_r;
+  logic                                                credit_event;
+  class_t                                              credit_class;
+
+  function automatic class_t class_of(input logic pool, input logic [CHANNEL_WIDTH-1:0] channel);
+    return pool ? class_t'(CC_POOL_BASE) + class_t'(channel) : class_t'(channel);
   endfunction
 
   // piece intake
@@ -174,12 +160,12 @@ module bl_rxbuf #(
   assign piece_channel = i_piece_hdr.channel[CHANNEL_WIDTH-1:0];
   assign allowed = i_piece_hdr.sop || in_packet_r[piece_channel];
   assign take = piece_new && allowed && ready_valid;
-  assign drop_full = piece_new && allowed && !ready_valid;
-  assign drop_no_sop = piece_new && !allowed;
+  assign drop = piece_new && !(allowed && ready_valid);
   assign write_en = take || (piece_more && !open_drop_r);
   assign write_slot = i_piece_first ? ready_slot : open_slot_r;
   assign link = write_en && i_piece_last;
   assign link_hdr = i_piece_first ? i_piece_hdr : open_hdr_r;
+  assign link_offset = i_piece_first ? i_piece_offset : open_offset_r;
   assign link_channel = link_hdr.channel[CHANNEL_WIDTH-1:0];
 
   always_comb begin
@@ -194,14 +180,14 @@ module bl_rxbuf #(
 
   always_ff @(posedge i_clk) begin
     if (piece_new) begin
-      open_slot_r <= ready_slot;
-      open_hdr_r  <= i_piece_hdr;
-      open_drop_r <= !take;
+      open_slot_r   <= ready_slot;
+      open_hdr_r    <= i_piece_hdr;
+      open_offset_r <= i_piece_offset;
+      open_drop_r   <= !take;
     end
     if (!i_rst_n) begin
       open_valid_r <= 1'b0;
       in_packet_r  <= '0;
-      seg_drop_r   <= 1'b0;
     end else begin
       if (i_flush) begin
         open_valid_r <= 1'b0;
@@ -211,35 +197,24 @@ module bl_rxbuf #(
         open_valid_r <= 1'b0;
       end
       in_packet_r <= in_packet_nxt;
-      seg_drop_r  <= drop_full || drop_no_sop;
     end
   end
-
-  assign o_seg_drop = seg_drop_r;
 
   // free list
   bl_rxbuf_free #(
       .RX_SLOTS(RX_SLOTS)
   ) u_free (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_flush      (i_flush),
-      .i_take       (take),
-      .o_ready_valid(ready_valid),
-      .o_ready_slot (ready_slot),
-      .i_release    (release_map),
-      .o_free_map   (free_map)
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_take        (take),
+      .o_ready_valid (ready_valid),
+      .o_ready_slot  (ready_slot),
+      .i_release     (release_valid_r),
+      .i_release_slot(release_slot_r)
   );
 
-  // segment shapes
-  assign {link_last_word, link_tail_keep} = shape_of(link_hdr.length);
-  assign link_skip = link_hdr.length == '0 && !link_hdr.eop;
-  assign meta_hdr = meta_rd_data[HDR_BITS-1:0];
-  assign {meta_last_word, meta_tail_keep} = shape_of(meta_hdr.length);
-  assign meta_skip = meta_hdr.length == '0 && !meta_hdr.eop;
-  assign next_slot = link_rd_data[SLOT_WIDTH-1:0];
-
-  // data banks
+  // data banks, written at the payload positions of the flit
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_data_bank
     logic [WORD_BYTES-1:0] byte_mask;
 
@@ -276,8 +251,8 @@ module bl_rxbuf #(
       .o_rd_data(meta_rd_data),
       .i_wr_en  (take),
       .i_wr_addr(ready_slot),
-      .i_wr_data(WORD_BITS'(i_piece_hdr)),
-      .i_wr_mask(WORD_BITS'({HDR_BITS{1'b1}}))
+      .i_wr_data(WORD_BITS'({i_piece_offset, i_piece_hdr})),
+      .i_wr_mask(WORD_BITS'({META_BITS{1'b1}}))
   );
 
   // link bank, written when a segment joins a non-empty list
@@ -298,233 +273,197 @@ module bl_rxbuf #(
   always_comb begin
     port_link = '0;
     port_link[link_channel] = link;
-    link_wr_en = |port_link_write;
-    link_wr_addr = port_tail[link_channel];
   end
 
-  // next segment fetch, one port per cycle
+  assign link_wr_en   = |port_link_write;
+  assign link_wr_addr = port_tail[link_channel];
+
+  // segment fetch, one port per cycle
   always_comb begin
-    meta_rd_en   = |port_start;
+    logic [NUM_CHANNELS-1:0] upper;
+    upper = port_fetch_req & ~((NUM_CHANNELS'(1) << fetch_rot_r) - 1'b1);
+    if (upper != '0) begin
+      fetch_grant = upper & (~upper + 1'b1);
+    end else begin
+      fetch_grant = port_fetch_req & (~port_fetch_req + 1'b1);
+    end
+  end
+
+  always_comb begin
+    meta_rd_en   = |fetch_grant;
     meta_rd_addr = '0;
-    link_rd_en   = 1'b0;
+    link_rd_en   = |(fetch_grant & port_head_linked);
     for (int p = 0; p < NUM_CHANNELS; p++) begin
-      if (port_start[p]) begin
+      if (fetch_grant[p]) begin
         meta_rd_addr = meta_rd_addr | port_head[p];
-        link_rd_en   = link_rd_en | port_next_read[p];
-      end
-    end
-  end
-
-  always_comb begin
-    commit_slot = '0;
-    for (int p = 0; p < NUM_CHANNELS; p++) begin
-      if (port_commit[p]) begin
-        commit_slot = commit_slot | port_head[p];
-      end
-    end
-  end
-
-  // egress allocation
-  bl_rxbuf_alloc #(
-      .NUM_PORTS(NUM_CHANNELS),
-      .NUM_BANKS(NUM_BANKS),
-      .NUM_LANES(NUM_LANES)
-  ) u_alloc (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_req        (port_req & {NUM_CHANNELS{!i_flush}}),
-      .i_bank       (port_word),
-      .o_grant      (port_grant),
-      .o_bank_grant (bank_grant),
-      .o_bank_port  (bank_port),
-      .o_lane_bank  (lane_bank),
-      .i_start_req  (port_start_req & {NUM_CHANNELS{!i_flush}}),
-      .o_start_grant(port_start)
-  );
-
-  always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      data_rd_en[b]   = bank_grant[b];
-      data_rd_addr[b] = '0;
-      for (int p = 0; p < NUM_CHANNELS; p++) begin
-        if (bank_port[b][p]) begin
-          data_rd_addr[b] = data_rd_addr[b] | port_slot[p];
-        end
-      end
-    end
-  end
-
-  // lanes carry the granted words to their ports
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lane_port[l] = '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (lane_bank[l][b]) begin
-          lane_port[l] = lane_port[l] | bank_port[b];
-        end
       end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lane_port_r[l] <= lane_port[l];
-      lane_bank_r[l] <= lane_bank[l];
-      lane_keep_r[l] <= '0;
-      lane_last_r[l] <= 1'b0;
-      lane_end_r[l]  <= 1'b0;
-      lane_user_r[l] <= '0;
-      lane_slot_r[l] <= '0;
-      lane_pool_r[l] <= 1'b0;
-      for (int p = 0; p < NUM_CHANNELS; p++) begin
-        if (lane_port[l][p]) begin
-          lane_keep_r[l] <= port_keep[p];
-          lane_last_r[l] <= port_last[p];
-          lane_end_r[l]  <= port_end[p];
-          lane_user_r[l] <= port_user[p];
-          lane_slot_r[l] <= port_slot[p];
-          lane_pool_r[l] <= port_pool[p];
-        end
-      end
-    end
+    fetch_slot_r <= meta_rd_addr;
     if (!i_rst_n) begin
-      lane_valid_r <= '0;
+      fetch_rot_r   <= '0;
+      fetch_valid_r <= 1'b0;
     end else begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        lane_valid_r[l] <= |lane_bank[l];
-      end
+      fetch_rot_r   <= (32'(fetch_rot_r) == NUM_CHANNELS - 1) ? '0 : fetch_rot_r + 1'b1;
+      fetch_valid_r <= meta_rd_en && !i_flush;
     end
   end
 
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      lane_data[l] = '0;
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (lane_bank_r[l][b]) begin
-          lane_data[l] = lane_data[l] | data_rd_data[b];
-        end
-      end
-    end
-  end
-
-  always_comb begin
-    for (int p = 0; p < NUM_CHANNELS; p++) begin
-      port_land[p] = 1'b0;
-      port_land_data[p] = '0;
-      port_land_keep[p] = '0;
-      port_land_last[p] = 1'b0;
-      port_land_user[p] = '0;
-      for (int l = 0; l < NUM_LANES; l++) begin
-        if (lane_valid_r[l] && lane_port_r[l][p]) begin
-          port_land[p] = 1'b1;
-          port_land_data[p] = port_land_data[p] | lane_data[l];
-          port_land_keep[p] = port_land_keep[p] | lane_keep_r[l];
-          port_land_last[p] = port_land_last[p] | lane_last_r[l];
-          port_land_user[p] = port_land_user[p] | lane_user_r[l];
-        end
-      end
-    end
-  end
+  // load bus: the fetched segment, or else the segment linked in this cycle
+  // to a port with nothing to read
+  assign fetched = meta_rd_data[META_BITS-1:0];
+  assign load_hdr = fetch_valid_r ? fetched.hdr : link_hdr;
+  assign load_offset = fetch_valid_r ? fetched.offset : link_offset;
+  assign load_slot = fetch_valid_r ? fetch_slot_r : write_slot;
+  assign last_byte = load_hdr.length - 1'b1;
+  assign load_left = (load_hdr.length == '0) ? '0 : last_byte[SEG_LEN_WIDTH-1:3];
+  assign load_tail = (load_hdr.length == '0) ? '0 : 4'(last_byte[2:0]) + 4'd1;
 
   // egress ports
   for (genvar p = 0; p < NUM_CHANNELS; p++) begin : g_port
+    logic [NUM_LANES-1:0] lane_sel;
+
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_sel
+      assign lane_sel[l] = lane_port[l][p];
+    end
+
     bl_rxbuf_port #(
-        .RX_SLOTS(RX_SLOTS)
+        .RX_SLOTS (RX_SLOTS),
+        .NUM_LANES(NUM_LANES)
     ) u_port (
-        .i_clk           (i_clk),
-        .i_rst_n         (i_rst_n),
-        .i_flush         (i_flush),
-        .i_link          (port_link[p]),
-        .i_link_slot     (write_slot),
-        .i_link_last_word(link_last_word),
-        .i_link_tail_keep(link_tail_keep),
-        .i_link_sop      (link_hdr.sop),
-        .i_link_eop      (link_hdr.eop),
-        .i_link_tuser    (link_hdr.tuser),
-        .i_link_pool     (link_hdr.pool),
-        .i_link_skip     (link_skip),
-        .o_link_write    (port_link_write[p]),
-        .o_tail          (port_tail[p]),
-        .o_start_req     (port_start_req[p]),
-        .i_start         (port_start[p]),
-        .o_head          (port_head[p]),
-        .o_next_read     (port_next_read[p]),
-        .o_commit        (port_commit[p]),
-        .i_meta_last_word(meta_last_word),
-        .i_meta_tail_keep(meta_tail_keep),
-        .i_meta_sop      (meta_hdr.sop),
-        .i_meta_eop      (meta_hdr.eop),
-        .i_meta_tuser    (meta_hdr.tuser),
-        .i_meta_pool     (meta_hdr.pool),
-        .i_meta_skip     (meta_skip),
-        .i_next_slot     (next_slot),
-        .o_req           (port_req[p]),
-        .o_word          (port_word[p]),
-        .o_slot          (port_slot[p]),
-        .o_beat_keep     (port_keep[p]),
-        .o_beat_end      (port_end[p]),
-        .o_beat_last     (port_last[p]),
-        .o_beat_user     (port_user[p]),
-        .o_pool          (port_pool[p]),
-        .i_grant         (port_grant[p]),
-        .i_land          (port_land[p]),
-        .i_land_data     (port_land_data[p]),
-        .i_land_keep     (port_land_keep[p]),
-        .i_land_last     (port_land_last[p]),
-        .i_land_tuser    (port_land_user[p]),
-        .o_tvalid        (o_m_axis_tvalid[p]),
-        .i_tready        (i_m_axis_tready[p]),
-        .o_tdata         (o_m_axis_tdata[p]),
-        .o_tkeep         (o_m_axis_tkeep[p]),
-        .o_tlast         (o_m_axis_tlast[p]),
-        .o_tuser         (o_m_axis_tuser[p])
+        .i_clk        (i_clk),
+        .i_rst_n      (i_rst_n),
+        .i_flush      (i_flush),
+        .i_link       (port_link[p]),
+        .i_bypass_ok  (!fetch_valid_r),
+        .i_link_slot  (write_slot),
+        .o_link_write (port_link_write[p]),
+        .o_tail       (port_tail[p]),
+        .o_fetch_req  (port_fetch_req[p]),
+        .i_fetch      (fetch_grant[p]),
+        .o_head       (port_head[p]),
+        .o_head_linked(port_head_linked[p]),
+        .i_next_slot  (link_rd_data[SLOT_WIDTH-1:0]),
+        .i_load_slot  (load_slot),
+        .i_load_word  (load_offset[SEG_LEN_WIDTH-1:3]),
+        .i_load_shift (load_offset[2:0]),
+        .i_load_left  (load_left),
+        .i_load_tail  (load_tail),
+        .i_load_sop   (load_hdr.sop),
+        .i_load_eop   (load_hdr.eop),
+        .i_load_user  (load_hdr.tuser),
+        .i_load_pool  (load_hdr.pool),
+        .o_req        (port_req[p]),
+        .o_req_word   (port_word[p]),
+        .o_req_two    (port_two[p]),
+        .o_req_end    (port_end[p]),
+        .o_slot       (port_slot[p]),
+        .o_shift      (port_shift[p]),
+        .o_pool       (port_pool[p]),
+        .i_grant      (port_grant[p]),
+        .i_lane_sel   (lane_sel),
+        .i_lane_data  (lane_data),
+        .o_land       (port_land[p]),
+        .o_tvalid     (o_m_axis_tvalid[p]),
+        .i_tready     (i_m_axis_tready[p]),
+        .o_tdata      (o_m_axis_tdata[p]),
+        .o_tkeep      (o_m_axis_tkeep[p]),
+        .o_tlast      (o_m_axis_tlast[p]),
+        .o_tuser      (o_m_axis_tuser[p])
+    );
+  end
+
+  // lane allocation and bank reads
+  bl_rxbuf_alloc #(
+      .NUM_PORTS(NUM_CHANNELS),
+      .RX_SLOTS (RX_SLOTS)
+  ) u_alloc (
+      .i_clk         (i_clk),
+      .i_rst_n       (i_rst_n),
+      .i_flush       (i_flush),
+      .i_req         (port_req),
+      .i_word        (port_word),
+      .i_two         (port_two),
+      .i_end         (port_end),
+      .i_slot        (port_slot),
+      .i_shift       (port_shift),
+      .i_pool        (port_pool),
+      .i_end_block   (drop_valid_r[0]),
+      .o_grant       (port_grant),
+      .o_bank_rd_en  (data_rd_en),
+      .o_bank_rd_addr(data_rd_addr),
+      .o_lane_port   (lane_port),
+      .o_lane_high   (lane_high),
+      .o_lane_shift  (lane_shift),
+      .o_end_valid   (end_valid),
+      .o_end_port    (end_port),
+      .o_end_slot    (end_slot),
+      .o_end_pool    (end_pool)
+  );
+
+  // lane l reads words from banks 2l to 2l+2, and lane 3 from banks 6 and 0
+  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
+    localparam int unsigned MIDDLE = (2 * l + 1) % NUM_BANKS;
+    localparam int unsigned TOP = (2 * l + 2) % NUM_BANKS;
+
+    bl_rxbuf_lane u_lane (
+        .i_high  (lane_high[l] && l < NUM_LANES - 1),
+        .i_shift (lane_shift[l]),
+        .i_bottom(data_rd_data[2*l]),
+        .i_middle(data_rd_data[MIDDLE]),
+        .i_top   ((l < NUM_LANES - 1) ? data_rd_data[TOP] : '0),
+        .o_data  (lane_data[l])
     );
   end
 
   // slot release and credit return
-  // A slot is released when its last word lands in the output buffer, or at
-  // once for a zero-length segment without eop. The release in the flush
-  // cycle is dropped because the flush frees everything.
-  always_comb begin
-    logic [NUM_CHANNELS-1:0] drop_port;
-    logic [ NUM_CLASSES-1:0] hit;
-    release_map = '0;
-    credit_inc  = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (lane_valid_r[l] && lane_end_r[l] && !i_flush) begin
-        release_map[lane_slot_r[l]] = 1'b1;
-        hit = class_of(lane_pool_r[l], lane_port_r[l]);
-        for (int k = 0; k < NUM_CLASSES; k++) begin
-          credit_inc[k] = credit_inc[k] + 2'(hit[k]);
-        end
-      end
-    end
-    if (|port_commit && meta_skip) begin
-      release_map[commit_slot] = 1'b1;
-      hit = class_of(meta_hdr.pool, port_commit);
-      for (int k = 0; k < NUM_CLASSES; k++) begin
-        credit_inc[k] = credit_inc[k] + 2'(hit[k]);
-      end
-    end
-    drop_port = '0;
-    drop_port[piece_channel] = drop_full || drop_no_sop;
-    hit = class_of(i_piece_hdr.pool, drop_port);
-    for (int k = 0; k < NUM_CLASSES; k++) begin
-      credit_inc[k] = credit_inc[k] + 2'(hit[k]);
-    end
-  end
-
+  // At most one granted beat ends a segment per cycle, and its slot is
+  // released when the beat lands. End beats are held back while a dropped
+  // segment waits in the delay line, so a drop and a release never reach the
+  // counters in the same cycle.
   always_ff @(posedge i_clk) begin
+    end_port_r <= end_port;
+    end_slot_r <= end_slot;
+    end_pool_r <= end_pool;
+    release_slot_r <= end_slot_r;
+    release_class_r <= end_class;
+    drop_class_r <= {drop_class_r[DROP_DELAY-2:0], class_of(i_piece_hdr.pool, piece_channel)};
     if (!i_rst_n || i_flush) begin
-      credit_r <= '0;
+      end_valid_r <= 1'b0;
+      release_valid_r <= 1'b0;
+      drop_valid_r <= '0;
     end else begin
-      for (int k = 0; k < NUM_CLASSES; k++) begin
-        credit_r[k] <= credit_r[k] + CREDIT_COUNT_WIDTH'(credit_inc[k]);
+      end_valid_r <= end_valid;
+      release_valid_r <= end_valid_r && |(end_port_r & port_land);
+      drop_valid_r <= {drop_valid_r[DROP_DELAY-2:0], drop};
+    end
+  end
+
+  always_comb begin
+    end_class = '0;
+    for (int p = 0; p < NUM_CHANNELS; p++) begin
+      if (end_port_r[p]) begin
+        end_class = end_class | class_of(end_pool_r, CHANNEL_WIDTH'(p));
       end
     end
   end
 
-  assign o_credit = credit_r;
+  assign credit_event = release_valid_r || drop_valid_r[DROP_DELAY-1];
+  assign credit_class = release_valid_r ? release_class_r : drop_class_r[DROP_DELAY-1];
+  assign o_seg_drop = drop_valid_r[0];
+
+  bl_rxbuf_credit #(
+      .NUM_CLASSES(NUM_CLASSES)
+  ) u_credit (
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_flush (i_flush),
+      .i_event (credit_event),
+      .i_class (credit_class),
+      .o_credit(o_credit)
+  );
 
 `ifndef SYNTHESIS
   logic [RX_SLOTS-1:0] allocated_r;
@@ -535,29 +474,33 @@ module bl_rxbuf #(
       allocated_r <= '0;
       used_r <= 0;
     end else begin
-      allocated_r <= (allocated_r & ~release_map) | (take ? RX_SLOTS'(1) << ready_slot : '0);
-      used_r <= used_r + 32'(take) - $countones(release_map);
+      allocated_r <= (allocated_r & ~(release_valid_r ? RX_SLOTS'(1) << release_slot_r : '0))
+          | (take ? RX_SLOTS'(1) << ready_slot : '0);
+      used_r <= used_r + 32'(take) - 32'(release_valid_r);
     end
-    if (i_rst_n && drop_full) begin
+    if (i_rst_n && piece_new && allowed && !ready_valid) begin
       $warning("bl_rxbuf: segment on channel %0d dropped, no free slot", piece_channel);
     end
   end
 
   a_alloc_once :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    take |-> !allocated_r[ready_slot] && !free_map[ready_slot])
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) take |-> !allocated_r[ready_slot])
   else $error("bl_rxbuf: slot %0d allocated twice", ready_slot);
 
   a_release_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_flush |-> (release_map & ~allocated_r) == '0)
-  else $error("bl_rxbuf: released a slot that was not allocated");
+    release_valid_r && !i_flush |-> allocated_r[release_slot_r])
+  else $error("bl_rxbuf: released slot %0d that was not allocated", release_slot_r);
 
   a_slot_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
-      free_map
+      u_free.free_r
   ) + 32'(ready_valid) + used_r == RX_SLOTS)
   else $error("bl_rxbuf: free plus used slots differ from %0d", RX_SLOTS);
+
+  a_one_credit :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    !(release_valid_r && drop_valid_r[DROP_DELAY-1]));
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -571,6 +514,10 @@ module bl_rxbuf #(
   a_zero_piece :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     piece_new && i_piece_hdr.length == '0 |-> i_piece_last && i_piece_mask == '0);
+
+  a_offset_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    piece_new |-> 32'(i_piece_offset) < FLIT_PAYLOAD_BYTES);
 
   a_meta_no_collision :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
@@ -586,9 +533,6 @@ module bl_rxbuf #(
       !(data_rd_en[b] && data_wr_en[b] && data_rd_addr[b] == write_slot))
     else $error("bl_rxbuf: bank %0d row %0d read while written", b, write_slot);
   end
-
-  a_one_commit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(port_commit));
 `endif
 
 endmodule

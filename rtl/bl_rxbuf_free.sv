@@ -10,8 +10,8 @@ module bl_rxbuf_free #(
     output logic                  o_ready_valid,
     output logic [SLOT_WIDTH-1:0] o_ready_slot,
 
-    input  logic [RX_SLOTS-1:0] i_release,
-    output logic [RX_SLOTS-1:0] o_free_map
+    input logic                  i_release,
+    input logic [SLOT_WIDTH-1:0] i_release_slot
 );
 
   import bl_pkg::*;
@@ -24,145 +24,98 @@ module bl_rxbuf_free #(
   // slot 0 sits in the ready register after reset and flush
   localparam logic [RX_SLOTS-1:0] START_MAP = {{(RX_SLOTS - 1) {1'b1}}, 1'b0};
 
-  logic                                   restart;
-  logic [  RX_SLOTS-1:0]                  free_nxt;
-  logic [  RX_SLOTS-1:0]                  free_r;
-  logic [  RX_SLOTS-1:0]                  search_map;
-
-  logic [NUM_GROUPS-1:0]                  any_nxt;
-  logic [NUM_GROUPS-1:0]                  any_r;
-  logic [NUM_GROUPS-1:0]                  two_nxt;
-  logic [NUM_GROUPS-1:0]                  two_r;
-  logic [NUM_GROUPS-1:0][INDEX_WIDTH-1:0] first_nxt;
-  logic [NUM_GROUPS-1:0][INDEX_WIDTH-1:0] first_r;
-  logic [NUM_GROUPS-1:0][INDEX_WIDTH-1:0] second_nxt;
-  logic [NUM_GROUPS-1:0][INDEX_WIDTH-1:0] second_r;
-
-  logic [NUM_GROUPS-1:0]                  candidate_valid;
-  logic [NUM_GROUPS-1:0][INDEX_WIDTH-1:0] candidate_index;
-  logic                                   pick_valid;
-  logic [SLOT_WIDTH-1:0]                  pick_slot;
-  logic                                   load;
-
-  logic                                   last_valid_nxt;
-  logic                                   last_valid_r;
-  logic [SLOT_WIDTH-1:0]                  last_slot_r;
-  logic                                   ready_valid_nxt;
-  logic                                   ready_valid_r;
-  logic [SLOT_WIDTH-1:0]                  ready_slot_nxt;
-  logic [SLOT_WIDTH-1:0]                  ready_slot_r;
-  logic [  RX_SLOTS-1:0]                  pick_onehot;
+  logic                                  restart;
+  logic [  RX_SLOTS-1:0]                 free_nxt;
+  logic [  RX_SLOTS-1:0]                 free_r;
+  logic [NUM_GROUPS-1:0][GROUP_SIZE-1:0] group_map;
+  logic [NUM_GROUPS-1:0]                 group_any;
+  logic [NUM_GROUPS-1:0]                 group_pick;
+  logic [GROUP_SIZE-1:0]                 index_map;
+  logic [GROUP_SIZE-1:0]                 index_pick;
+  logic                                  pick_valid;
+  logic [SLOT_WIDTH-1:0]                 pick_slot;
+  logic                                  load;
+  logic [  RX_SLOTS-1:0]                 pick_map;
+  logic [  RX_SLOTS-1:0]                 release_map;
+  logic                                  ready_valid_r;
+  logic [SLOT_WIDTH-1:0]                 ready_slot_r;
 
   assign restart = !i_rst_n || i_flush;
 
-  // stage 1: first and second free slot of every group
-  assign search_map = restart ? START_MAP : free_r;
+  // lowest free slot: first group with a free slot, then first slot in it
+  assign group_map = free_r;
 
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      any_nxt[g] = 1'b0;
-      two_nxt[g] = 1'b0;
-      first_nxt[g] = '0;
-      second_nxt[g] = '0;
-      for (int i = 0; i < GROUP_SIZE; i++) begin
-        if (search_map[g*GROUP_SIZE+i]) begin
-          if (!any_nxt[g]) begin
-            any_nxt[g]   = 1'b1;
-            first_nxt[g] = INDEX_WIDTH'(i);
-          end else if (!two_nxt[g]) begin
-            two_nxt[g] = 1'b1;
-            second_nxt[g] = INDEX_WIDTH'(i);
-          end
-        end
-      end
+      group_any[g] = |group_map[g];
     end
-  end
-
-  always_ff @(posedge i_clk) begin
-    any_r <= any_nxt;
-    two_r <= two_nxt;
-    first_r <= first_nxt;
-    second_r <= second_nxt;
-  end
-
-  // stage 2: lowest group with a candidate
-  // The group summary is one cycle old, so it can still show the slot picked
-  // in the previous cycle. That slot is skipped in favour of the second one.
-  always_comb begin
+    group_pick = group_any & (~group_any + 1'b1);
+    index_map  = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
-      if (last_valid_r && last_slot_r == {GROUP_WIDTH'(g), first_r[g]}) begin
-        candidate_valid[g] = two_r[g];
-        candidate_index[g] = second_r[g];
-      end else begin
-        candidate_valid[g] = any_r[g];
-        candidate_index[g] = first_r[g];
-      end
+      index_map = index_map | (group_map[g] & {GROUP_SIZE{group_pick[g]}});
     end
+    index_pick = index_map & (~index_map + 1'b1);
   end
 
   always_comb begin
-    pick_valid = 1'b0;
-    pick_slot  = '0;
-    for (int g = NUM_GROUPS - 1; g >= 0; g--) begin
-      if (candidate_valid[g]) begin
-        pick_valid = 1'b1;
-        pick_slot  = {GROUP_WIDTH'(g), candidate_index[g]};
+    pick_slot = '0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      if (group_pick[g]) begin
+        pick_slot[SLOT_WIDTH-1-:GROUP_WIDTH] = pick_slot[SLOT_WIDTH-1-:GROUP_WIDTH] | GROUP_WIDTH'(g);
+      end
+    end
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      if (index_pick[i]) begin
+        pick_slot[INDEX_WIDTH-1:0] = pick_slot[INDEX_WIDTH-1:0] | INDEX_WIDTH'(i);
       end
     end
   end
 
+  assign pick_valid = |group_any;
   assign load = pick_valid && (!ready_valid_r || i_take);
 
+  // map update
   always_comb begin
-    pick_onehot = '0;
-    pick_onehot[pick_slot] = load;
-  end
-
-  // map and ready register
-  always_comb begin
-    free_nxt = (free_r & ~pick_onehot) | i_release;
-    last_valid_nxt = load;
-    ready_valid_nxt = ready_valid_r && !i_take;
-    ready_slot_nxt = ready_slot_r;
-    if (load) begin
-      ready_valid_nxt = 1'b1;
-      ready_slot_nxt  = pick_slot;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      for (int i = 0; i < GROUP_SIZE; i++) begin
+        pick_map[g*GROUP_SIZE+i] = load && group_pick[g] && index_pick[i];
+        release_map[g*GROUP_SIZE+i] = i_release && i_release_slot == SLOT_WIDTH'(g * GROUP_SIZE + i);
+      end
     end
-    if (restart) begin
-      free_nxt = START_MAP;
-      last_valid_nxt = 1'b0;
-      ready_valid_nxt = 1'b1;
-      ready_slot_nxt = '0;
-    end
+    free_nxt = (free_r & ~pick_map) | release_map;
   end
 
   always_ff @(posedge i_clk) begin
-    free_r <= free_nxt;
-    last_valid_r <= last_valid_nxt;
-    last_slot_r <= pick_slot;
-    ready_valid_r <= ready_valid_nxt;
-    ready_slot_r <= ready_slot_nxt;
+    if (restart) begin
+      free_r <= START_MAP;
+      ready_valid_r <= 1'b1;
+      ready_slot_r <= '0;
+    end else begin
+      free_r <= free_nxt;
+      if (load) begin
+        ready_valid_r <= 1'b1;
+        ready_slot_r  <= pick_slot;
+      end else if (i_take) begin
+        ready_valid_r <= 1'b0;
+      end
+    end
   end
 
   assign o_ready_valid = ready_valid_r;
-  assign o_ready_slot = ready_slot_r;
-  assign o_free_map = free_r;
+  assign o_ready_slot  = ready_slot_r;
 
 `ifndef SYNTHESIS
-  a_pick_free :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) load && !i_flush |-> free_r[pick_slot])
-  else $error("bl_rxbuf_free: slot %0d picked while not free", pick_slot);
-
   a_take_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_take |-> ready_valid_r);
 
   a_release_used :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_flush |-> (i_release & free_r) == '0)
-  else $error("bl_rxbuf_free: a free slot was released again");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_release && !i_flush |-> !free_r[i_release_slot])
+  else $error("bl_rxbuf_free: slot %0d released while free", i_release_slot);
 
   a_release_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !i_flush && ready_valid_r |-> !i_release[ready_slot_r]);
+    i_release && !i_flush && ready_valid_r |-> i_release_slot != ready_slot_r);
 
   a_slot_count :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(

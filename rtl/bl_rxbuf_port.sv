@@ -1,5 +1,6 @@
 module bl_rxbuf_port #(
     parameter  int unsigned RX_SLOTS   = bl_pkg::RX_SLOTS,
+    parameter  int unsigned NUM_LANES  = bl_pkg::EGRESS_LANES,
     localparam int unsigned SLOT_WIDTH = $clog2(RX_SLOTS),
     localparam int unsigned WORD_WIDTH = $clog2(bl_pkg::RXBUF_DATA_BANKS)
 ) (
@@ -7,47 +8,40 @@ module bl_rxbuf_port #(
     input logic i_rst_n,
     input logic i_flush,
 
-    input  logic                               i_link,
-    input  logic [             SLOT_WIDTH-1:0] i_link_slot,
-    input  logic [             WORD_WIDTH-1:0] i_link_last_word,
-    input  logic [bl_pkg::AXIS_KEEP_WIDTH-1:0] i_link_tail_keep,
-    input  logic                               i_link_sop,
-    input  logic                               i_link_eop,
-    input  logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_link_tuser,
-    input  logic                               i_link_pool,
-    input  logic                               i_link_skip,
-    output logic                               o_link_write,
-    output logic [             SLOT_WIDTH-1:0] o_tail,
+    input  logic                  i_link,
+    input  logic                  i_bypass_ok,
+    input  logic [SLOT_WIDTH-1:0] i_link_slot,
+    output logic                  o_link_write,
+    output logic [SLOT_WIDTH-1:0] o_tail,
 
-    output logic                               o_start_req,
-    input  logic                               i_start,
-    output logic [             SLOT_WIDTH-1:0] o_head,
-    output logic                               o_next_read,
-    output logic                               o_commit,
-    input  logic [             WORD_WIDTH-1:0] i_meta_last_word,
-    input  logic [bl_pkg::AXIS_KEEP_WIDTH-1:0] i_meta_tail_keep,
-    input  logic                               i_meta_sop,
-    input  logic                               i_meta_eop,
-    input  logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_meta_tuser,
-    input  logic                               i_meta_pool,
-    input  logic                               i_meta_skip,
-    input  logic [             SLOT_WIDTH-1:0] i_next_slot,
+    output logic                  o_fetch_req,
+    input  logic                  i_fetch,
+    output logic [SLOT_WIDTH-1:0] o_head,
+    output logic                  o_head_linked,
+    input  logic [SLOT_WIDTH-1:0] i_next_slot,
 
-    output logic                               o_req,
-    output logic [             WORD_WIDTH-1:0] o_word,
-    output logic [             SLOT_WIDTH-1:0] o_slot,
-    output logic [bl_pkg::AXIS_KEEP_WIDTH-1:0] o_beat_keep,
-    output logic                               o_beat_end,
-    output logic                               o_beat_last,
-    output logic [bl_pkg::AXIS_USER_WIDTH-1:0] o_beat_user,
-    output logic                               o_pool,
-    input  logic                               i_grant,
+    input logic [             SLOT_WIDTH-1:0] i_load_slot,
+    input logic [             WORD_WIDTH-1:0] i_load_word,
+    input logic [                        2:0] i_load_shift,
+    input logic [             WORD_WIDTH-1:0] i_load_left,
+    input logic [                        3:0] i_load_tail,
+    input logic                               i_load_sop,
+    input logic                               i_load_eop,
+    input logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_load_user,
+    input logic                               i_load_pool,
 
-    input logic                               i_land,
-    input logic [bl_pkg::AXIS_DATA_WIDTH-1:0] i_land_data,
-    input logic [bl_pkg::AXIS_KEEP_WIDTH-1:0] i_land_keep,
-    input logic                               i_land_last,
-    input logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_land_tuser,
+    output logic                  o_req,
+    output logic [WORD_WIDTH-1:0] o_req_word,
+    output logic                  o_req_two,
+    output logic                  o_req_end,
+    output logic [SLOT_WIDTH-1:0] o_slot,
+    output logic [           2:0] o_shift,
+    output logic                  o_pool,
+    input  logic                  i_grant,
+
+    input  logic [NUM_LANES-1:0]                              i_lane_sel,
+    input  logic [NUM_LANES-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] i_lane_data,
+    output logic                                              o_land,
 
     output logic                               o_tvalid,
     input  logic                               i_tready,
@@ -59,8 +53,7 @@ module bl_rxbuf_port #(
 
   import bl_pkg::*;
 
-  localparam int unsigned COUNT_WIDTH = SLOT_WIDTH + 1;
-  localparam int unsigned ENTRIES = 2;
+  localparam logic [WORD_WIDTH-1:0] LAST_WORD = WORD_WIDTH'(RXBUF_DATA_BANKS - 1);
 
   typedef struct packed {
     logic [AXIS_DATA_WIDTH-1:0] data;
@@ -69,130 +62,158 @@ module bl_rxbuf_port #(
     logic [AXIS_USER_WIDTH-1:0] user;
   } beat_t;
 
+  // fields of the segment being read that stay fixed while it is read
+  typedef struct packed {
+    logic [SLOT_WIDTH-1:0] slot;
+    logic [2:0] shift;
+    logic [3:0] tail;
+    logic eop;
+    logic pool;
+  } segment_t;
+
   // list of linked segments not yet started
-  logic  [     SLOT_WIDTH-1:0] head_nxt;
-  logic  [     SLOT_WIDTH-1:0] head_r;
-  logic  [     SLOT_WIDTH-1:0] tail_nxt;
-  logic  [     SLOT_WIDTH-1:0] tail_r;
-  logic  [    COUNT_WIDTH-1:0] count_nxt;
-  logic  [    COUNT_WIDTH-1:0] count_r;
+  logic                  list_valid_nxt;
+  logic                  list_valid_r;
+  logic [SLOT_WIDTH-1:0] head_nxt;
+  logic [SLOT_WIDTH-1:0] head_r;
+  logic [SLOT_WIDTH-1:0] tail_r;
+  logic                  single;
+  logic                  fetch_r;
+  logic                  fetch_linked_r;
+  logic                  bypass;
+  logic                  append;
+  logic                  commit;
+  logic                  load;
 
   // segment being read
-  logic                        cur_valid_nxt;
-  logic                        cur_valid_r;
-  logic  [     SLOT_WIDTH-1:0] cur_slot_nxt;
-  logic  [     SLOT_WIDTH-1:0] cur_slot_r;
-  logic  [     WORD_WIDTH-1:0] cur_word_nxt;
-  logic  [     WORD_WIDTH-1:0] cur_word_r;
-  logic  [     WORD_WIDTH-1:0] cur_last_nxt;
-  logic  [     WORD_WIDTH-1:0] cur_last_r;
-  logic  [AXIS_KEEP_WIDTH-1:0] cur_keep_nxt;
-  logic  [AXIS_KEEP_WIDTH-1:0] cur_keep_r;
-  logic                        cur_eop_nxt;
-  logic                        cur_eop_r;
-  logic                        cur_pool_nxt;
-  logic                        cur_pool_r;
-  logic  [AXIS_USER_WIDTH-1:0] packet_user_nxt;
-  logic  [AXIS_USER_WIDTH-1:0] packet_user_r;
-  logic                        start_pending_r;
-  logic                        on_last_word;
+  logic                  cur_valid_nxt;
+  logic                  cur_valid_r;
+  segment_t              cur_r;
+  logic                  cur_clk;
+  logic [WORD_WIDTH-1:0] word_nxt;
+  logic [WORD_WIDTH-1:0] word_r;
+  logic [WORD_WIDTH-1:0] left_nxt;
+  logic [WORD_WIDTH-1:0] left_r;
+  logic [AXIS_USER_WIDTH-1:0] user_r;
 
-  // output buffer
-  logic  [                1:0] reserved_nxt;
-  logic  [                1:0] reserved_r;
-  logic  [        ENTRIES-1:0] entry_valid_nxt;
-  logic  [        ENTRIES-1:0] entry_valid_r;
-  logic                        write_ptr_r;
-  logic                        read_ptr_r;
-  logic                        packet_open_nxt;
-  logic                        packet_open_r;
-  logic                        close_pending_nxt;
-  logic                        close_pending_r;
-  logic                        pop;
-  logic                        room;
-  logic                        close_write;
-  logic                        buffer_write;
-  beat_t                       write_beat;
-  beat_t                       head_beat;
-  logic  [        ENTRIES-1:0] entry_clk;
+  // beat request and landing
+  logic                  inflight;
+  logic                  kill_r;
+  logic                  skip_r;
+  logic [WORD_WIDTH-1:0] req_word;
+  logic [WORD_WIDTH-1:0] req_left;
+  logic [           3:0] req_bytes;
+  logic                  land_end;
+  logic                  land_null;
+  logic                  land;
+  logic                  drop;
+  logic [           3:0] land_bytes;
 
-  logic                        bypass;
-  logic                        append;
+  // output register
+  logic                  pop;
+  logic                  room;
+  logic                  out_valid_r;
+  logic                  packet_open_nxt;
+  logic                  packet_open_r;
+  logic                  close_pending_nxt;
+  logic                  close_pending_r;
+  logic                  close_write;
+  logic                  out_write;
+  beat_t                 out_nxt;
+  beat_t                 out_r;
+  logic                  out_clk;
 
-  // list and segment state
-  assign on_last_word = cur_word_r == cur_last_r;
-  assign bypass = i_link && count_r == '0 && !cur_valid_r && !start_pending_r && !i_link_skip;
+  function automatic logic [WORD_WIDTH-1:0] next_word(input logic [WORD_WIDTH-1:0] word);
+    return (word == LAST_WORD) ? '0 : word + 1'b1;
+  endfunction
+
+  // list
+  assign single = head_r == tail_r;
+  assign bypass = i_link && i_bypass_ok && !list_valid_r && !fetch_r && !cur_valid_r;
   assign append = i_link && !bypass;
-  assign o_commit = start_pending_r && !cur_valid_r && !i_flush;
-  assign o_link_write = append && count_r != '0;
+  assign commit = fetch_r && !i_flush && (!cur_valid_r || (land && land_end));
+  assign load = commit || bypass;
+  assign o_link_write = append && list_valid_r;
   assign o_tail = tail_r;
   assign o_head = head_r;
-  assign o_next_read = count_r >= COUNT_WIDTH'(2);
+  assign o_head_linked = !single;
 
-  // a port on its last word may fetch the next segment early. The fetch is
-  // dropped if that word has not gone by the time the metadata returns.
-  assign o_start_req = count_r != '0 && !start_pending_r
-      && (!cur_valid_r || (on_last_word && reserved_r != 2'd2));
+  // A fetch is issued while the last beat is requested, so the next segment
+  // can load in the cycle that beat lands. It is dropped if the beat does not.
+  assign o_fetch_req = list_valid_r && !fetch_r && !i_flush
+      && (!cur_valid_r || (o_req && o_req_end));
 
   always_comb begin
-    head_nxt  = head_r;
-    tail_nxt  = tail_r;
-    count_nxt = count_r + COUNT_WIDTH'(append) - COUNT_WIDTH'(o_commit);
-    if (append) begin
-      tail_nxt = i_link_slot;
-    end
-    if (o_commit) begin
-      if (count_r > COUNT_WIDTH'(2)) begin
+    list_valid_nxt = list_valid_r;
+    head_nxt = head_r;
+    if (commit) begin
+      if (fetch_linked_r) begin
         head_nxt = i_next_slot;
-      end else if (count_r == COUNT_WIDTH'(2)) begin
+      end else if (!single) begin
         head_nxt = tail_r;
-      end else begin
+      end else if (append) begin
         head_nxt = i_link_slot;
+      end else begin
+        list_valid_nxt = 1'b0;
       end
-    end else if (append && count_r == '0) begin
+    end else if (append && !list_valid_r) begin
+      list_valid_nxt = 1'b1;
       head_nxt = i_link_slot;
     end
     if (i_flush) begin
-      count_nxt = '0;
+      list_valid_nxt = 1'b0;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    head_r <= head_nxt;
+    if (append) begin
+      tail_r <= i_link_slot;
+    end
+    if (i_fetch) begin
+      fetch_linked_r <= !single;
+    end
+    if (!i_rst_n) begin
+      list_valid_r <= 1'b0;
+      fetch_r <= 1'b0;
+    end else begin
+      list_valid_r <= list_valid_nxt;
+      fetch_r <= i_fetch && !i_flush;
+    end
+  end
+
+  // segment being read
+  bl_clock_gate u_cur_gate (
+      .i_clk    (i_clk),
+      .i_en     (load),
+      .i_test_en(1'b0),
+      .o_gclk   (cur_clk)
+  );
+
+  always_ff @(posedge cur_clk) begin
+    cur_r.slot  <= i_load_slot;
+    cur_r.shift <= i_load_shift;
+    cur_r.tail  <= i_load_tail;
+    cur_r.eop   <= i_load_eop;
+    cur_r.pool  <= i_load_pool;
+    if (i_load_sop) begin
+      user_r <= i_load_user;
     end
   end
 
   always_comb begin
     cur_valid_nxt = cur_valid_r;
-    cur_slot_nxt = cur_slot_r;
-    cur_word_nxt = cur_word_r;
-    cur_last_nxt = cur_last_r;
-    cur_keep_nxt = cur_keep_r;
-    cur_eop_nxt = cur_eop_r;
-    cur_pool_nxt = cur_pool_r;
-    packet_user_nxt = packet_user_r;
-    if (i_grant) begin
-      cur_word_nxt  = cur_word_r + 1'b1;
-      cur_valid_nxt = !on_last_word;
+    word_nxt = word_r;
+    left_nxt = left_r;
+    if (land) begin
+      cur_valid_nxt = !land_end;
+      word_nxt = next_word(word_r);
+      left_nxt = left_r - 1'b1;
     end
-    if (bypass) begin
+    if (load) begin
       cur_valid_nxt = 1'b1;
-      cur_slot_nxt  = i_link_slot;
-      cur_word_nxt  = '0;
-      cur_last_nxt  = i_link_last_word;
-      cur_keep_nxt  = i_link_tail_keep;
-      cur_eop_nxt   = i_link_eop;
-      cur_pool_nxt  = i_link_pool;
-      if (i_link_sop) begin
-        packet_user_nxt = i_link_tuser;
-      end
-    end
-    if (o_commit) begin
-      cur_valid_nxt = !i_meta_skip;
-      cur_slot_nxt  = head_r;
-      cur_word_nxt  = '0;
-      cur_last_nxt  = i_meta_last_word;
-      cur_keep_nxt  = i_meta_tail_keep;
-      cur_eop_nxt   = i_meta_eop;
-      cur_pool_nxt  = i_meta_pool;
-      if (i_meta_sop) begin
-        packet_user_nxt = i_meta_tuser;
-      end
+      word_nxt = i_load_word;
+      left_nxt = i_load_left;
     end
     if (i_flush) begin
       cur_valid_nxt = 1'b0;
@@ -200,72 +221,75 @@ module bl_rxbuf_port #(
   end
 
   always_ff @(posedge i_clk) begin
-    head_r <= head_nxt;
-    tail_r <= tail_nxt;
-    cur_slot_r <= cur_slot_nxt;
-    cur_word_r <= cur_word_nxt;
-    cur_last_r <= cur_last_nxt;
-    cur_keep_r <= cur_keep_nxt;
-    cur_eop_r <= cur_eop_nxt;
-    cur_pool_r <= cur_pool_nxt;
-    packet_user_r <= packet_user_nxt;
+    word_r <= word_nxt;
+    left_r <= left_nxt;
     if (!i_rst_n) begin
-      count_r <= '0;
       cur_valid_r <= 1'b0;
-      start_pending_r <= 1'b0;
     end else begin
-      count_r <= count_nxt;
       cur_valid_r <= cur_valid_nxt;
-      start_pending_r <= i_start && !i_flush;
     end
   end
 
-  // word requests
-  // Room counts this cycle's pop, so TREADY reaches the allocator in the same
-  // cycle. Two entries sustain one beat per cycle only this way.
-  assign pop = entry_valid_r[read_ptr_r] && i_tready;
-  assign room = reserved_r != 2'd2 || pop;
-  assign o_req = cur_valid_r && !close_pending_r && room;
-  assign o_word = cur_word_r;
-  assign o_slot = cur_slot_r;
-  assign o_beat_keep = on_last_word ? cur_keep_r : '1;
-  assign o_beat_end = on_last_word;
-  assign o_beat_last = on_last_word && cur_eop_r;
-  assign o_beat_user = packet_user_r;
-  assign o_pool = cur_pool_r;
+  // beat request
+  // With a beat in flight the request is for the beat after it, so a port
+  // that takes every beat is offered one per cycle.
+  assign inflight = |i_lane_sel;
+  assign req_word = inflight ? next_word(word_r) : word_r;
+  assign req_left = inflight ? left_r - 1'b1 : left_r;
+  assign req_bytes = (req_left == '0) ? cur_r.tail : 4'd8;
 
-  // output buffer
+  assign o_req = cur_valid_r && !close_pending_r && (!skip_r || !out_valid_r)
+      && !(inflight && left_r == '0) && !i_flush;
+  assign o_req_word = req_word;
+  assign o_req_two = 4'(cur_r.shift) + req_bytes > 4'd8;
+  assign o_req_end = req_left == '0;
+  assign o_slot = cur_r.slot;
+  assign o_shift = cur_r.shift;
+  assign o_pool = cur_r.pool;
+
+  // landing
+  // A beat the register cannot take is dropped and read again later. The beat
+  // granted in the same cycle is already on its way and is discarded.
+  assign land_end = left_r == '0;
+  assign land_null = land_end && cur_r.tail == '0 && !cur_r.eop;
+  assign land_bytes = land_end ? cur_r.tail : 4'd8;
+  assign pop = out_valid_r && i_tready;
+  assign room = !out_valid_r || pop;
+  assign land = inflight && !kill_r && !i_flush && (room || land_null);
+  assign drop = inflight && !kill_r && !i_flush && !room && !land_null;
+  assign o_land = land;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      kill_r <= 1'b0;
+      skip_r <= 1'b0;
+    end else begin
+      kill_r <= drop && i_grant;
+      skip_r <= drop || (skip_r && out_valid_r);
+    end
+  end
+
+  // output register
   // After a flush a packet left open is closed by an empty beat with TLAST.
   assign close_write = close_pending_r && room;
-  assign buffer_write = i_land || close_write;
+  assign out_write = (land && !land_null) || close_write;
 
   always_comb begin
-    write_beat.data = i_land_data;
-    write_beat.keep = i_land_keep;
-    write_beat.last = i_land_last;
-    write_beat.user = i_land_tuser;
-    if (close_write) begin
-      write_beat.keep = '0;
-      write_beat.last = 1'b1;
-      write_beat.user = packet_user_r;
+    out_nxt.data = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      out_nxt.data = out_nxt.data | (i_lane_data[l] & {AXIS_DATA_WIDTH{i_lane_sel[l]}});
     end
+    for (int k = 0; k < AXIS_KEEP_WIDTH; k++) begin
+      out_nxt.keep[k] = 4'(k) < land_bytes && !close_pending_r;
+    end
+    out_nxt.last = (land_end && cur_r.eop) || close_pending_r;
+    out_nxt.user = user_r;
   end
 
   always_comb begin
-    reserved_nxt = reserved_r + 2'(i_grant) + 2'(close_write) - 2'(pop);
-    entry_valid_nxt = entry_valid_r;
-    if (pop) begin
-      entry_valid_nxt[read_ptr_r] = 1'b0;
-    end
-    if (buffer_write) begin
-      entry_valid_nxt[write_ptr_r] = 1'b1;
-    end
     packet_open_nxt = packet_open_r;
-    if (i_land) begin
-      packet_open_nxt = !i_land_last;
-    end
-    if (close_write) begin
-      packet_open_nxt = 1'b0;
+    if (out_write) begin
+      packet_open_nxt = !out_nxt.last;
     end
     close_pending_nxt = close_pending_r && !close_write;
     if (i_flush) begin
@@ -275,66 +299,52 @@ module bl_rxbuf_port #(
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      reserved_r <= '0;
-      entry_valid_r <= '0;
-      write_ptr_r <= 1'b0;
-      read_ptr_r <= 1'b0;
+      out_valid_r <= 1'b0;
       packet_open_r <= 1'b0;
       close_pending_r <= 1'b0;
     end else begin
-      reserved_r <= reserved_nxt;
-      entry_valid_r <= entry_valid_nxt;
-      write_ptr_r <= write_ptr_r ^ buffer_write;
-      read_ptr_r <= read_ptr_r ^ pop;
+      out_valid_r <= out_write || (out_valid_r && !i_tready);
       packet_open_r <= packet_open_nxt;
       close_pending_r <= close_pending_nxt;
     end
   end
 
-  for (genvar e = 0; e < ENTRIES; e++) begin : g_entry
-    beat_t entry_r;
+  bl_clock_gate u_out_gate (
+      .i_clk    (i_clk),
+      .i_en     (out_write),
+      .i_test_en(1'b0),
+      .o_gclk   (out_clk)
+  );
 
-    bl_clock_gate u_gate (
-        .i_clk    (i_clk),
-        .i_en     (buffer_write && write_ptr_r == 1'(e)),
-        .i_test_en(1'b0),
-        .o_gclk   (entry_clk[e])
-    );
-
-    always_ff @(posedge entry_clk[e]) begin
-      entry_r <= write_beat;
-    end
+  always_ff @(posedge out_clk) begin
+    out_r <= out_nxt;
   end
 
-  assign head_beat = read_ptr_r ? g_entry[1].entry_r : g_entry[0].entry_r;
-  assign o_tvalid  = entry_valid_r[read_ptr_r];
-  assign o_tdata   = head_beat.data;
-  assign o_tkeep   = head_beat.keep;
-  assign o_tlast   = head_beat.last;
-  assign o_tuser   = head_beat.user;
+  assign o_tvalid = out_valid_r;
+  assign o_tdata  = out_r.data;
+  assign o_tkeep  = out_r.keep;
+  assign o_tlast  = out_r.last;
+  assign o_tuser  = out_r.user;
 
 `ifndef SYNTHESIS
-  a_no_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    buffer_write |-> !entry_valid_r[write_ptr_r] || (pop && read_ptr_r == write_ptr_r))
-  else $error("bl_rxbuf_port: output buffer overflow");
-
-  a_reserved_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) reserved_r <= 2'd2 && 32'($countones(
-      entry_valid_r
-  )) <= 32'(reserved_r));
-
-  a_single_write :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(i_land && close_write));
+  a_lane_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_lane_sel));
 
   a_grant_requested :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req);
 
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(count_r) <= RX_SLOTS);
+  a_inflight_valid :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight |-> cur_valid_r)
+  else $error("bl_rxbuf_port: beat arrived with no segment open");
 
-  a_commit_listed :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_commit |-> count_r != '0);
+  a_single_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(land && close_write));
+
+  a_fetch_listed :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_fetch |-> list_valid_r);
+
+  a_load_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(commit && bypass));
 
   a_axis_stable :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

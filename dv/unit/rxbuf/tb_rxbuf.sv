@@ -37,6 +37,7 @@ module tb_rxbuf;
   logic piece_last;
   logic [FLIT_PAYLOAD_WIDTH-1:0] piece_data;
   logic [FLIT_PAYLOAD_BYTES-1:0] piece_mask;
+  logic [SEG_LEN_WIDTH-1:0] piece_offset;
   logic [CHANNELS-1:0] tvalid;
   logic [CHANNELS-1:0] tready;
   logic [CHANNELS-1:0][AXIS_DATA_WIDTH-1:0] tdata;
@@ -59,6 +60,7 @@ module tb_rxbuf;
       .i_piece_last   (piece_last),
       .i_piece_data   (piece_data),
       .i_piece_mask   (piece_mask),
+      .i_piece_offset (piece_offset),
       .o_m_axis_tvalid(tvalid),
       .i_m_axis_tready(tready),
       .o_m_axis_tdata (tdata),
@@ -273,14 +275,19 @@ module tb_rxbuf;
       piece_first <= 1'($urandom);
       piece_last  <= 1'($urandom);
       piece_mask  <= FLIT_PAYLOAD_BYTES'({$urandom, $urandom});
+      piece_offset <= SEG_LEN_WIDTH'($urandom);
     end
   endtask
 
-  task automatic drive_piece(input segment_t seg, input bit first, input bit last, input int from,
-                             input int to);
+  // Segment bytes from to to-1 are driven at their payload positions. The
+  // data starts at payload offset start, and bytes past the end of the
+  // payload continue at offset 0 of the next flit.
+  task automatic drive_piece(input segment_t seg, input bit first, input bit last, input int start,
+                             input int from, input int to);
     seg_hdr_t hdr;
     logic [FLIT_PAYLOAD_WIDTH-1:0] data;
     logic [FLIT_PAYLOAD_BYTES-1:0] mask;
+    int index;
     hdr = '0;
     hdr.channel = 5'(seg.channel);
     hdr.length = SEG_LEN_WIDTH'(seg.length);
@@ -289,8 +296,9 @@ module tb_rxbuf;
     hdr.tuser = seg.tuser;
     hdr.pool = seg.pool;
     for (int k = 0; k < FLIT_PAYLOAD_BYTES; k++) begin
-      mask[k] = k >= from && k < to;
-      data[k*8+:8] = mask[k] ? seg.bytes[k] : 8'($urandom);
+      index = (k - start + FLIT_PAYLOAD_BYTES) % FLIT_PAYLOAD_BYTES;
+      mask[k] = index >= from && index < to;
+      data[k*8+:8] = mask[k] ? seg.bytes[index] : 8'($urandom);
     end
     @(negedge clk);
     piece_valid <= 1'b1;
@@ -299,7 +307,16 @@ module tb_rxbuf;
     piece_last  <= last;
     piece_data  <= data;
     piece_mask  <= mask;
+    piece_offset <= first ? SEG_LEN_WIDTH'(start) : '0;
   endtask
+
+  // payload offset of the first data byte for a header at a random offset;
+  // a header at the last offset puts the data at the start of the next flit
+  function automatic int pick_start();
+    int header;
+    header = ($urandom_range(9) == 0) ? SEG_HDR_LAST_OFFSET : $urandom_range(SEG_HDR_LAST_OFFSET);
+    return (header == SEG_HDR_LAST_OFFSET) ? 0 : header + SEG_HDR_BYTES;
+  endfunction
 
   // the model decides at the first piece whether the segment is kept
   function automatic void model_first_piece(input segment_t seg);
@@ -320,15 +337,21 @@ module tb_rxbuf;
   endfunction
 
   task automatic send_segment(input segment_t seg, input int max_gap);
+    int start;
     int split;
     model_first_piece(seg);
-    if (seg.length > 0 && $urandom_range(1) == 1) begin
-      split = $urandom_range(seg.length - 1);
-      drive_piece(seg, 1'b1, 1'b0, 0, split);
+    start = pick_start();
+    if (start == 0 && seg.length > 0) begin
+      drive_piece(seg, 1'b1, 1'b0, 0, 0, 0);
       idle_cycles($urandom_range(max_gap));
-      drive_piece(seg, 1'b0, 1'b1, split, seg.length);
+      drive_piece(seg, 1'b0, 1'b1, 0, 0, seg.length);
+    end else if (start + seg.length > FLIT_PAYLOAD_BYTES) begin
+      split = FLIT_PAYLOAD_BYTES - start;
+      drive_piece(seg, 1'b1, 1'b0, start, 0, split);
+      idle_cycles($urandom_range(max_gap));
+      drive_piece(seg, 1'b0, 1'b1, start, split, seg.length);
     end else begin
-      drive_piece(seg, 1'b1, 1'b1, 0, seg.length);
+      drive_piece(seg, 1'b1, 1'b1, start, 0, seg.length);
     end
     idle_cycles($urandom_range(max_gap));
   endtask
@@ -500,7 +523,7 @@ module tb_rxbuf;
       port = $urandom_range(CHANNELS - 1);
       seg  = make_segment(port, 1'b1, $urandom_range(SEG_MAX_BYTES, 1));
       model_first_piece(seg);
-      drive_piece(seg, 1'b1, 1'b1, 0, seg.length);
+      drive_piece(seg, 1'b1, 1'b1, $urandom_range(FLIT_PAYLOAD_BYTES - seg.length), 0, seg.length);
       latency_channel = port;
       latency_seen = -1;
       @(posedge clk);
@@ -582,9 +605,9 @@ module tb_rxbuf;
     port = $urandom_range(CHANNELS - 1);
     seg  = make_segment(port, 1'b0, 40);
     model_first_piece(seg);
-    drive_piece(seg, 1'b1, 1'b0, 0, 17);
+    drive_piece(seg, 1'b1, 1'b0, FLIT_PAYLOAD_BYTES - 17, 0, 17);
     apply_flush();
-    drive_piece(seg, 1'b0, 1'b1, 17, 40);
+    drive_piece(seg, 1'b0, 1'b1, FLIT_PAYLOAD_BYTES - 17, 17, 40);
     idle_cycles(3);
     seg = make_segment(port, 1'b0, 12);
     seg.sop = 1'b0;
