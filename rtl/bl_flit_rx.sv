@@ -16,6 +16,7 @@ module bl_flit_rx #(
   output logic                                                        o_piece_last,
   output logic [bl_pkg::FLIT_PAYLOAD_WIDTH-1:0]                       o_piece_data,
   output logic [bl_pkg::FLIT_PAYLOAD_BYTES-1:0]                       o_piece_mask,
+  output logic [bl_pkg::SEG_LEN_WIDTH-1:0]                            o_piece_offset,
 
   output logic                                                        o_tun_seg_valid,
   output bl_pkg::seg_hdr_t                                            o_tun_seg_hdr,
@@ -47,11 +48,11 @@ module bl_flit_rx #(
   import bl_pkg::*;
 
   localparam logic [31:0] CRC_RESIDUE = 32'hDEBB20E3;
+  localparam int unsigned HDR_WIDTH = $bits(flit_hdr_t);
+  localparam int unsigned KIND_WIDTH = $bits(flit_kind_e);
   localparam int unsigned PAYLOAD_LO_WIDTH = BEAT0_PAYLOAD_BYTES * 8;
   localparam int unsigned PAYLOAD_HI_WIDTH = FLIT_PAYLOAD_WIDTH - PAYLOAD_LO_WIDTH;
   localparam int unsigned INIT_CREDIT_BYTE = 13;
-  localparam int unsigned MSG_BYTES = 25;
-  localparam int unsigned MSG_WIDTH = MSG_BYTES * 8;
 
   typedef logic [SEQ_WIDTH-1:0] seq_t;
 
@@ -60,19 +61,19 @@ module bl_flit_rx #(
   logic take_beat0;
   logic take_beat1;
   logic beat1_due_r;
-  logic aligned_r;
   logic check_valid_r;
 
-  // flit registers
+  // beat 0 and flit registers
   logic beat0_gclk;
-  logic beat1_gclk;
+  logic flit_gclk;
+  logic time_gclk;
+  logic time_load;
   /* verilator lint_off UNUSEDSIGNAL */
   // reserved header bits are ignored on receive
   flit_hdr_t hdr_r;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic [PAYLOAD_LO_WIDTH-1:0] payload_lo_r;
-  logic [PAYLOAD_HI_WIDTH-1:0] payload_hi_r;
-  logic [FLIT_PAYLOAD_WIDTH-1:0] payload;
+  logic [PAYLOAD_LO_WIDTH-1:0] beat0_payload_r;
+  logic [FLIT_PAYLOAD_WIDTH-1:0] flit_r;
   logic [TIME_WIDTH-1:0] time_r;
   logic [31:0] crc_seed;
   logic [31:0] crc_next;
@@ -100,13 +101,12 @@ module bl_flit_rx #(
   logic nak_pending_r;
   logic nak_block_r;
 
-  // peer state and messages
+  // peer state and time capture
   credit_vec_t peer_credit;
   logic [WIRE_SEQ_WIDTH-1:0] peer_ack_r;
   logic peer_nak_r;
-  logic msg_gclk;
-  logic msg_load;
-  logic [MSG_WIDTH-1:0] msg_r;
+  logic capture_gclk;
+  logic capture_load;
   logic [TIME_WIDTH-1:0] capture_r;
 
   // event pulses
@@ -116,7 +116,7 @@ module bl_flit_rx #(
   logic crc_error_r;
   logic seq_error_r;
   logic dup_flit_r;
-  logic unpack_proto_error;
+  logic [1:0] unpack_proto_errors;
   logic [2:0] proto_events;
   logic [1:0] proto_backlog_r;
   logic proto_error_r;
@@ -129,16 +129,15 @@ module bl_flit_rx #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       beat1_due_r <= 1'b0;
-      aligned_r <= 1'b0;
       check_valid_r <= 1'b0;
     end else begin
       beat1_due_r <= take_beat0;
-      aligned_r <= i_rx_enable && (aligned_r || take_beat1);
       check_valid_r <= take_beat1;
     end
   end
 
-  // beat registers
+  // beat 0 waits in its own register and joins beat 1 in the flit register,
+  // so the flit register changes only once per flit
   bl_clock_gate u_beat0_gate (
     .i_clk    (i_clk),
     .i_en     (take_beat0),
@@ -146,24 +145,35 @@ module bl_flit_rx #(
     .o_gclk   (beat0_gclk)
   );
 
-  bl_clock_gate u_beat1_gate (
+  bl_clock_gate u_flit_gate (
     .i_clk    (i_clk),
     .i_en     (take_beat1),
     .i_test_en(1'b0),
-    .o_gclk   (beat1_gclk)
+    .o_gclk   (flit_gclk)
   );
 
   always_ff @(posedge beat0_gclk) begin
-    hdr_r <= i_phy_rx_data[$bits(flit_hdr_t)-1:0];
-    payload_lo_r <= i_phy_rx_data[PHY_WIDTH-1:$bits(flit_hdr_t)];
+    hdr_r <= i_phy_rx_data[HDR_WIDTH-1:0];
+    beat0_payload_r <= i_phy_rx_data[PHY_WIDTH-1:HDR_WIDTH];
+  end
+
+  always_ff @(posedge flit_gclk) begin
+    flit_r <= {i_phy_rx_data[PAYLOAD_HI_WIDTH-1:0], beat0_payload_r};
+  end
+
+  // arrival time of beats that claim to start a TIME flit
+  assign time_load = take_beat0 && i_phy_rx_data[KIND_WIDTH-1:0] == KIND_TIME;
+
+  bl_clock_gate u_time_gate (
+    .i_clk    (i_clk),
+    .i_en     (time_load),
+    .i_test_en(1'b0),
+    .o_gclk   (time_gclk)
+  );
+
+  always_ff @(posedge time_gclk) begin
     time_r <= i_time;
   end
-
-  always_ff @(posedge beat1_gclk) begin
-    payload_hi_r <= i_phy_rx_data[PAYLOAD_HI_WIDTH-1:0];
-  end
-
-  assign payload  = {payload_hi_r, payload_lo_r};
 
   // crc over both whole beats, so a good flit leaves the fixed residue
   assign crc_seed = beat1_due_r ? crc_r : '1;
@@ -229,9 +239,9 @@ module bl_flit_rx #(
       if (!i_rst_n || i_flush) begin
         value = '0;
       end else if (is_ack) begin
-        value = payload[class_index*8+:8];
+        value = flit_r[class_index*8+:8];
       end else if (is_init) begin
-        value = payload[(INIT_CREDIT_BYTE+class_index)*8+:8];
+        value = flit_r[(INIT_CREDIT_BYTE+class_index)*8+:8];
       end else begin
         value = hdr_r.credit_count;
       end
@@ -262,18 +272,17 @@ module bl_flit_rx #(
     end
   end
 
-  // init and time payloads, with the arrival time of beat 0
-  assign msg_load = good && (is_init || is_time);
+  // time capture of a good TIME flit
+  assign capture_load = good && is_time;
 
-  bl_clock_gate u_msg_gate (
+  bl_clock_gate u_capture_gate (
     .i_clk    (i_clk),
-    .i_en     (msg_load),
+    .i_en     (capture_load),
     .i_test_en(1'b0),
-    .o_gclk   (msg_gclk)
+    .o_gclk   (capture_gclk)
   );
 
-  always_ff @(posedge msg_gclk) begin
-    msg_r <= payload[MSG_WIDTH-1:0];
+  always_ff @(posedge capture_gclk) begin
     capture_r <= time_r;
   end
 
@@ -296,9 +305,9 @@ module bl_flit_rx #(
     end
   end
 
-  // an unknown kind and a malformed segment can meet in one cycle, so the second
-  // pulse is held back rather than lost
-  assign proto_events = 3'(good && kind_unknown) + 3'(unpack_proto_error) + 3'(proto_backlog_r);
+  // an unknown kind and two malformed headers can meet in one cycle, so the
+  // extra pulses are held back rather than lost
+  assign proto_events = 3'(good && kind_unknown) + 3'(unpack_proto_errors) + 3'(proto_backlog_r);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -324,17 +333,19 @@ module bl_flit_rx #(
     .i_rst_n        (i_rst_n),
     .i_flush        (i_flush),
     .i_commit       (accept),
-    .i_payload      (payload),
+    .i_flit_load    (take_beat1),
+    .i_flit         (flit_r),
     .o_piece_valid  (o_piece_valid),
     .o_piece_hdr    (o_piece_hdr),
     .o_piece_first  (o_piece_first),
     .o_piece_last   (o_piece_last),
     .o_piece_data   (o_piece_data),
     .o_piece_mask   (o_piece_mask),
+    .o_piece_offset (o_piece_offset),
     .o_tun_seg_valid(o_tun_seg_valid),
     .o_tun_seg_hdr  (o_tun_seg_hdr),
     .o_tun_seg_data (o_tun_seg_data),
-    .o_proto_error  (unpack_proto_error)
+    .o_proto_errors (unpack_proto_errors)
   );
 
   // outputs
@@ -346,32 +357,32 @@ module bl_flit_rx #(
   assign o_peer_nak = peer_nak_r;
   assign o_peer_credit = peer_credit;
 
-  // init byte layout to init_msg_t
+  // the flit register still holds an INIT or TIME flit in the cycle of its
+  // pulse, so its fields are read from there and are valid only in that cycle
   always_comb begin
     o_init_msg = '0;
-    o_init_msg.fresh = msg_r[0];
-    o_init_msg.seen = msg_r[1];
-    o_init_msg.active = msg_r[5];
-    o_init_msg.limits.tunnel_en = msg_r[2];
-    o_init_msg.limits.time_en = msg_r[3];
-    o_init_msg.limits.lp_en = msg_r[4];
-    o_init_msg.expected_seq = msg_r[8+:WIRE_SEQ_WIDTH];
+    o_init_msg.fresh = flit_r[0];
+    o_init_msg.seen = flit_r[1];
+    o_init_msg.active = flit_r[5];
+    o_init_msg.limits.tunnel_en = flit_r[2];
+    o_init_msg.limits.time_en = flit_r[3];
+    o_init_msg.limits.lp_en = flit_r[4];
+    o_init_msg.expected_seq = flit_r[8+:WIRE_SEQ_WIDTH];
     for (int channel = 0; channel < MAX_CHANNELS; channel++) begin
-      o_init_msg.limits.reserve[channel] = msg_r[16+channel*RESERVE_WIDTH+:RESERVE_WIDTH];
+      o_init_msg.limits.reserve[channel] = flit_r[16+channel*RESERVE_WIDTH+:RESERVE_WIDTH];
     end
-    o_init_msg.limits.pool = msg_r[80+:8];
-    o_init_msg.limits.pool_cap = msg_r[88+:8];
-    o_init_msg.limits.tunnel_req_depth = msg_r[96+:4];
-    o_init_msg.limits.tunnel_rsp_depth = msg_r[100+:4];
+    o_init_msg.limits.pool = flit_r[80+:8];
+    o_init_msg.limits.pool_cap = flit_r[88+:8];
+    o_init_msg.limits.tunnel_req_depth = flit_r[96+:4];
+    o_init_msg.limits.tunnel_rsp_depth = flit_r[100+:4];
     o_init_msg.credit = peer_credit;
   end
   assign o_init_valid = init_valid_r;
 
-  // time byte layout to time_msg_t
-  assign o_time_msg.frame_time = msg_r[0+:TIME_WIDTH];
-  assign o_time_msg.tx_stamp = msg_r[64+:TIME_WIDTH];
-  assign o_time_msg.measure = msg_r[128+:TIME_WIDTH];
-  assign o_time_msg.measure_valid = msg_r[192];
+  assign o_time_msg.frame_time = flit_r[0+:TIME_WIDTH];
+  assign o_time_msg.tx_stamp = flit_r[64+:TIME_WIDTH];
+  assign o_time_msg.measure = flit_r[128+:TIME_WIDTH];
+  assign o_time_msg.measure_valid = flit_r[192];
   assign o_time_valid = time_valid_r;
   assign o_time_capture = capture_r;
 
@@ -384,14 +395,14 @@ module bl_flit_rx #(
 
   a_one_check_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
-      {in_order, ahead, duplicate, check_valid_r && !crc_good}
+    {in_order, ahead, duplicate, check_valid_r && !crc_good}
   ));
 
   a_pending_needs_event :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $rose(
-      o_nak_pending
+    o_nak_pending
   ) |-> $past(
-      nak_raise
+    nak_raise
   ));
 
   a_accept_rearms_nak :
@@ -403,6 +414,13 @@ module bl_flit_rx #(
 
   a_good_or_bad :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_crc_error && o_peer_ack_valid));
+
+  // the message fields are read from the flit register in the pulse cycle
+  a_message_held :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+      (o_init_valid || o_time_valid) |-> !$past(
+    take_beat1
+  ));
 `endif
 
 endmodule

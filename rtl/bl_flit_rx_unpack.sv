@@ -6,7 +6,8 @@ module bl_flit_rx_unpack #(
 
   input logic                                  i_flush,
   input logic                                  i_commit,
-  input logic [bl_pkg::FLIT_PAYLOAD_WIDTH-1:0] i_payload,
+  input logic                                  i_flit_load,
+  input logic [bl_pkg::FLIT_PAYLOAD_WIDTH-1:0] i_flit,
 
   output logic                                              o_piece_valid,
   output bl_pkg::seg_hdr_t                                  o_piece_hdr,
@@ -14,32 +15,31 @@ module bl_flit_rx_unpack #(
   output logic                                              o_piece_last,
   output logic             [bl_pkg::FLIT_PAYLOAD_WIDTH-1:0] o_piece_data,
   output logic             [bl_pkg::FLIT_PAYLOAD_BYTES-1:0] o_piece_mask,
+  output logic             [    bl_pkg::SEG_LEN_WIDTH-1:0] o_piece_offset,
 
   output logic                                            o_tun_seg_valid,
   output bl_pkg::seg_hdr_t                                o_tun_seg_hdr,
   output logic             [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_tun_seg_data,
 
-  output logic o_proto_error
+  output logic [1:0] o_proto_errors
 );
 
   import bl_pkg::*;
 
-  localparam int unsigned QUEUE_DEPTH = 2;
-  localparam int unsigned COUNT_WIDTH = $clog2(QUEUE_DEPTH + 1);
-  localparam int unsigned OFFSET_WIDTH = 6;
-  localparam int unsigned ROTATE_STAGES = 6;
+  localparam int unsigned OFFSET_WIDTH = SEG_LEN_WIDTH;
+  localparam int unsigned END_WIDTH = OFFSET_WIDTH + 1;
   localparam int unsigned HDR_WIDTH = SEG_HDR_BYTES * 8;
-  localparam int unsigned HDR_POSITIONS = SEG_HDR_LAST_OFFSET + 1;
+  localparam int unsigned WINDOW_WIDTH = HDR_WIDTH + TUNNEL_SEG_WIDTH;
 
-  localparam logic [OFFSET_WIDTH-1:0] FLIT_BYTES = OFFSET_WIDTH'(FLIT_PAYLOAD_BYTES);
-  localparam logic [OFFSET_WIDTH-1:0] FIRST_DATA = OFFSET_WIDTH'(SEG_HDR_BYTES);
-  localparam logic [OFFSET_WIDTH-1:0] FIRST_ROOM = OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET);
-  localparam logic [OFFSET_WIDTH-1:0] TAIL_START = OFFSET_WIDTH'(HDR_POSITIONS);
   localparam logic [OFFSET_WIDTH-1:0] MAX_LENGTH = OFFSET_WIDTH'(SEG_MAX_BYTES);
   localparam logic [OFFSET_WIDTH-1:0] TUNNEL_MAX_LENGTH = OFFSET_WIDTH'(TUNNEL_SEG_BYTES);
+  localparam logic [END_WIDTH-1:0] FIRST_DATA = END_WIDTH'(SEG_HDR_BYTES);
+  localparam logic [END_WIDTH-1:0] FLIT_END = END_WIDTH'(FLIT_PAYLOAD_BYTES);
+  localparam logic [END_WIDTH-1:0] LAST_HDR = END_WIDTH'(SEG_HDR_LAST_OFFSET);
   localparam logic [4:0] STREAM_LIMIT = 5'(NUM_CHANNELS);
 
   typedef logic [OFFSET_WIDTH-1:0] offset_t;
+  typedef logic [END_WIDTH-1:0] end_t;
   typedef logic [FLIT_PAYLOAD_WIDTH-1:0] payload_t;
 
   function automatic logic header_bad(logic [4:0] channel, offset_t length);
@@ -50,265 +50,251 @@ module bl_flit_rx_unpack #(
     return unknown_stream || unknown_other || (channel != CH_PAD && length > MAX_LENGTH);
   endfunction
 
-  // flit queue, entry 0 is unpacked
-  logic [COUNT_WIDTH-1:0] count_r;
-  logic [COUNT_WIDTH-1:0] count_nxt;
-  logic [COUNT_WIDTH-1:0] count_after_pop;
-  payload_t queue0_r;
-  payload_t queue1_r;
-  logic queue0_load;
-  logic queue0_from_queue1;
-  logic queue1_load;
-  logic queue0_gclk;
-  logic queue1_gclk;
+  function automatic logic is_tunnel(logic [4:0] channel);
+    return channel == CH_TUNNEL_REQ || channel == CH_TUNNEL_RSP;
+  endfunction
 
-  // current item
-  logic start_r;
-  logic start_nxt;
-  seg_hdr_t item_hdr_r;
-  seg_hdr_t item_hdr_nxt;
-  offset_t data_start_r;
-  offset_t data_start_nxt;
-  offset_t room_r;
-  offset_t room_nxt;
+  // a tunnel segment must end in its flit and fit the tunnel width
+  function automatic logic item_bad(logic [4:0] channel, offset_t length, end_t stop);
+    return header_bad(channel, length) ||
+      (is_tunnel(channel) && (stop > FLIT_END || length > TUNNEL_MAX_LENGTH));
+  endfunction
+
+  // byte b is set when b < bound, built from the two octal digits of the bound
+  function automatic logic [FLIT_PAYLOAD_BYTES-1:0] below(offset_t bound);
+    logic [7:0] high_above;
+    logic [7:0] high_equal;
+    logic [7:0] low_above;
+    for (int digit = 0; digit < 8; digit++) begin
+      high_above[digit] = bound[5:3] > 3'(digit);
+      high_equal[digit] = bound[5:3] == 3'(digit);
+      low_above[digit]  = bound[2:0] > 3'(digit);
+    end
+    for (int position = 0; position < FLIT_PAYLOAD_BYTES; position++) begin
+      below[position] = high_above[position/8] || (high_equal[position/8] && low_above[position%8]);
+    end
+  endfunction
+
+  // flit being walked and its position
+  logic held_gclk;
+  payload_t held_r;
+  logic held_valid_r;
+  offset_t position_r;
+
+  // accepted flit still in the flit register
+  logic waiting_r;
+  logic waiting;
+
+  // segment straddling into the next flit
   logic straddle_r;
-  logic straddle_nxt;
   seg_hdr_t straddle_hdr_r;
-  seg_hdr_t straddle_hdr_nxt;
-  offset_t straddle_start_r;
-  offset_t straddle_start_nxt;
-  offset_t straddle_done_r;
-  offset_t straddle_done_nxt;
+  offset_t straddle_rest_r;
 
-  // step
-  logic active;
-  logic continuation;
-  seg_hdr_t hdr;
-  offset_t length;
-  logic tunnel;
-  logic fits;
-  logic item_pad;
-  logic tunnel_bad;
-  logic item_bad;
-  logic emit;
-  logic last;
-  offset_t piece_end;
-  logic at_tail;
-  seg_hdr_t next_hdr;
-  logic next_bad;
-  logic flit_done;
-  logic pop;
-  logic new_head;
-  seg_hdr_t new_head_hdr;
-  offset_t rotate;
-  offset_t mask_low;
-  offset_t mask_high;
-  payload_t rotate_stage[ROTATE_STAGES+1];
-  logic [FLIT_PAYLOAD_BYTES-1:0] mask;
+  // item at the walk position
+  logic [FLIT_PAYLOAD_WIDTH-1:0] window_shift;
+  logic [WINDOW_WIDTH-1:0] held_window;
+  seg_hdr_t held_hdr;
+  end_t held_start;
+  end_t held_stop;
+  logic held_pad;
+  logic held_bad;
+  logic held_item;
 
-  // outputs
+  // first item of the waiting flit
+  seg_hdr_t first_hdr;
+  end_t first_stop;
+  logic first_pad;
+  logic first_bad;
+  logic take;
+
+  // chosen item
+  logic item_valid;
+  logic item_continuation;
+  seg_hdr_t item_hdr;
+  end_t item_start;
+  end_t item_stop;
+  logic [TUNNEL_SEG_WIDTH-1:0] item_tail;
+  logic item_tunnel;
+  logic item_fits;
+  logic item_room;
+  offset_t piece_start;
+  offset_t piece_stop;
+  logic [TUNNEL_SEG_WIDTH-1:0] tunnel_data;
+
+  // piece registers
   logic piece_valid_r;
   logic tun_valid_r;
+  seg_hdr_t hdr_out_r;
   logic first_r;
   logic last_r;
-  logic proto_error_r;
-  seg_hdr_t out_hdr_r;
-  payload_t out_data_r;
-  logic [FLIT_PAYLOAD_BYTES-1:0] out_mask_r;
-  logic out_gclk;
+  offset_t start_r;
+  offset_t stop_r;
+  logic tunnel_gclk;
+  logic [TUNNEL_SEG_WIDTH-1:0] tunnel_data_r;
+  logic [1:0] proto_errors_r;
 
-  // head item
-  assign active = count_r != '0 && !i_flush;
-  assign continuation = start_r && straddle_r;
-  assign hdr = continuation ? straddle_hdr_r : item_hdr_r;
-  assign length = hdr.length;
-  assign tunnel = hdr.channel == CH_TUNNEL_REQ || hdr.channel == CH_TUNNEL_RSP;
-  assign fits = length <= room_r;
-
-  assign item_pad = !continuation && hdr.channel == CH_PAD;
-
-  // tunnel segments that straddle or overrun the tunnel width are malformed
-  assign tunnel_bad = tunnel && (!fits || length > TUNNEL_MAX_LENGTH);
-  assign item_bad = !continuation && (header_bad(hdr.channel, length) || tunnel_bad);
-  assign emit = active && !item_pad && !item_bad;
-  assign last = continuation || fits;
-
-  // next header, looked up ahead so that padding costs no cycle
-  assign piece_end = continuation ? length - straddle_done_r : data_start_r + length;
-  assign at_tail = piece_end >= TAIL_START;
-
-  // a shifter pruned to the header width is far smaller than a 54-way select
-  assign next_hdr = HDR_WIDTH'(queue0_r >> {piece_end, 3'b000});
-
-  assign next_bad = header_bad(next_hdr.channel, next_hdr.length);
-  assign flit_done = !emit || !last || at_tail || next_hdr.channel == CH_PAD || next_bad;
-  assign pop = active && flit_done;
-
-  // queue
-  assign count_after_pop = count_r - COUNT_WIDTH'(pop);
-  assign queue0_from_queue1 = pop && count_r == COUNT_WIDTH'(2);
-  assign queue0_load = queue0_from_queue1 || (i_commit && count_after_pop == '0);
-  assign queue1_load = i_commit && count_after_pop == COUNT_WIDTH'(1);
-  assign count_nxt = i_flush ? '0 : count_after_pop + COUNT_WIDTH'(i_commit);
-  assign new_head = queue0_load;
-  assign new_head_hdr = queue0_from_queue1 ? queue1_r[HDR_WIDTH-1:0] : i_payload[HDR_WIDTH-1:0];
-
-  bl_clock_gate u_queue0_gate (
-    .i_clk    (i_clk),
-    .i_en     (queue0_load),
-    .i_test_en(1'b0),
-    .o_gclk   (queue0_gclk)
-  );
-
-  bl_clock_gate u_queue1_gate (
-    .i_clk    (i_clk),
-    .i_en     (queue1_load),
-    .i_test_en(1'b0),
-    .o_gclk   (queue1_gclk)
-  );
-
-  always_ff @(posedge queue0_gclk) begin
-    queue0_r <= queue0_from_queue1 ? queue1_r : i_payload;
-  end
-
-  always_ff @(posedge queue1_gclk) begin
-    queue1_r <= i_payload;
-  end
-
-  // item and straddle state
+  // walk position in the held flit, largest step first so each stage keeps
+  // only the bytes that the smaller steps can still reach
+  /* verilator lint_off UNUSEDSIGNAL */
+  // only the low window bytes of the shifted flit are read
   always_comb begin
-    start_nxt = start_r;
-    item_hdr_nxt = item_hdr_r;
-    data_start_nxt = data_start_r;
-    room_nxt = room_r;
-    if (new_head) begin
-      start_nxt = 1'b1;
-      item_hdr_nxt = new_head_hdr;
-      data_start_nxt = FIRST_DATA;
-      room_nxt = FIRST_ROOM;
-    end else if (pop) begin
-      start_nxt = 1'b1;
-    end else if (active) begin
-      start_nxt = 1'b0;
-      item_hdr_nxt = next_hdr;
-      data_start_nxt = piece_end + FIRST_DATA;
-      room_nxt = FIRST_ROOM - piece_end;
-    end
-    if (i_flush) begin
-      start_nxt = 1'b1;
+    window_shift = held_r;
+    for (int stage = OFFSET_WIDTH - 1; stage >= 0; stage--) begin
+      if (position_r[stage]) begin
+        window_shift = window_shift >> (8 << stage);
+      end
     end
   end
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  assign held_window = window_shift[WINDOW_WIDTH-1:0];
+  assign held_hdr = held_window[HDR_WIDTH-1:0];
+  assign held_start = end_t'(position_r) + FIRST_DATA;
+  assign held_stop = held_start + end_t'(held_hdr.length);
+  assign held_pad = held_hdr.channel == CH_PAD;
+  assign held_bad = !held_pad && item_bad(held_hdr.channel, held_hdr.length, held_stop);
+  assign held_item = held_valid_r && !held_pad && !held_bad;
+
+  // a flit starts with a header at offset 0 or with the rest of a straddling segment
+  assign waiting = (waiting_r || i_commit) && !i_flush;
+  assign take = waiting && !held_item;
+  assign first_hdr = i_flit[HDR_WIDTH-1:0];
+  assign first_stop = FIRST_DATA + end_t'(first_hdr.length);
+  assign first_pad = first_hdr.channel == CH_PAD;
+  assign first_bad = !first_pad && item_bad(first_hdr.channel, first_hdr.length, first_stop);
 
   always_comb begin
-    straddle_nxt = straddle_r;
-    straddle_hdr_nxt = straddle_hdr_r;
-    straddle_start_nxt = straddle_start_r;
-    straddle_done_nxt = straddle_done_r;
-    if (emit && !last) begin
-      straddle_nxt = 1'b1;
-      straddle_hdr_nxt = hdr;
-      straddle_start_nxt = data_start_r;
-      straddle_done_nxt = room_r;
-    end else if (emit && continuation) begin
-      straddle_nxt = 1'b0;
+    item_continuation = 1'b0;
+    item_hdr = held_hdr;
+    item_start = held_start;
+    item_stop = held_stop;
+    item_tail = held_window[WINDOW_WIDTH-1:HDR_WIDTH];
+    if (!held_item && straddle_r) begin
+      item_continuation = 1'b1;
+      item_hdr = straddle_hdr_r;
+      item_start = '0;
+      item_stop = end_t'(straddle_rest_r);
+    end else if (!held_item) begin
+      item_hdr = first_hdr;
+      item_start = FIRST_DATA;
+      item_stop = first_stop;
+      item_tail = i_flit[WINDOW_WIDTH-1:HDR_WIDTH];
     end
-    if (i_flush) begin
-      straddle_nxt = 1'b0;
+  end
+
+  assign item_valid = !i_flush &&
+      (held_item || (take && (straddle_r || (!first_pad && !first_bad))));
+  assign item_tunnel = !item_continuation && is_tunnel(item_hdr.channel);
+  assign item_fits = item_stop <= FLIT_END;
+  assign item_room = item_stop <= LAST_HDR;
+
+  // bounds of the piece in the flit; a header at offset 53 leaves an empty
+  // first piece, reported at offset 0 where its data continues
+  always_comb begin
+    piece_start = offset_t'(item_start);
+    piece_stop = item_fits ? offset_t'(item_stop) : offset_t'(FLIT_END);
+    if (item_start == FLIT_END) begin
+      piece_start = '0;
+      piece_stop  = '0;
+    end
+  end
+
+  for (genvar position = 0; position < TUNNEL_SEG_BYTES; position++) begin : g_tunnel_data
+    assign tunnel_data[position*8+:8] =
+        item_tail[position*8+:8] & {8{offset_t'(position) < item_hdr.length}};
+  end
+
+  // walk state
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      held_valid_r <= 1'b0;
+      position_r <= '0;
+      waiting_r <= 1'b0;
+      straddle_r <= 1'b0;
+    end else begin
+      waiting_r <= waiting && !take;
+      held_valid_r <= item_valid && item_fits && item_room;
+      position_r <= offset_t'(item_stop);
+      if (item_valid && !item_fits) begin
+        straddle_r <= 1'b1;
+      end else if (item_valid && item_continuation) begin
+        straddle_r <= 1'b0;
+      end
     end
   end
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      count_r <= '0;
-      start_r <= 1'b1;
-      item_hdr_r <= '0;
-      data_start_r <= FIRST_DATA;
-      room_r <= FIRST_ROOM;
-      straddle_r <= 1'b0;
-      straddle_hdr_r <= '0;
-      straddle_start_r <= '0;
-      straddle_done_r <= '0;
-    end else begin
-      count_r <= count_nxt;
-      start_r <= start_nxt;
-      item_hdr_r <= item_hdr_nxt;
-      data_start_r <= data_start_nxt;
-      room_r <= room_nxt;
-      straddle_r <= straddle_nxt;
-      straddle_hdr_r <= straddle_hdr_nxt;
-      straddle_start_r <= straddle_start_nxt;
-      straddle_done_r <= straddle_done_nxt;
+    if (item_valid && !item_fits) begin
+      straddle_hdr_r <= item_hdr;
+      straddle_rest_r <= offset_t'(item_stop - FLIT_END);
     end
   end
 
-  // segment alignment, one shared rotator
-  assign rotate = continuation ? straddle_start_r : data_start_r;
-  assign rotate_stage[0] = queue0_r;
-
-  for (genvar stage = 0; stage < ROTATE_STAGES; stage++) begin : g_rotate
-    localparam int unsigned STEP = ((1 << stage) % FLIT_PAYLOAD_BYTES) * 8;
-    assign rotate_stage[stage+1] = rotate[stage] ?
-        {rotate_stage[stage][STEP-1:0], rotate_stage[stage][FLIT_PAYLOAD_WIDTH-1:STEP]} :
-        rotate_stage[stage];
-  end
-
-  // byte mask in segment order
-  assign mask_low  = continuation ? straddle_done_r : '0;
-  assign mask_high = (fits || continuation) ? length : room_r;
-
-  always_comb begin
-    for (int position = 0; position < FLIT_PAYLOAD_BYTES; position++) begin
-      mask[position] = offset_t'(position) >= mask_low && offset_t'(position) < mask_high;
-    end
-  end
-
-  // piece register
-  bl_clock_gate u_out_gate (
+  // the flit moves out of the flit register when its first item is walked
+  bl_clock_gate u_held_gate (
     .i_clk    (i_clk),
-    .i_en     (emit),
+    .i_en     (take),
     .i_test_en(1'b0),
-    .o_gclk   (out_gclk)
+    .o_gclk   (held_gclk)
   );
 
-  always_ff @(posedge out_gclk) begin
-    out_hdr_r  <= hdr;
-    out_data_r <= rotate_stage[ROTATE_STAGES];
-    out_mask_r <= mask;
+  always_ff @(posedge held_gclk) begin
+    held_r <= i_flit;
   end
 
+  // piece registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       piece_valid_r <= 1'b0;
       tun_valid_r <= 1'b0;
-      first_r <= 1'b0;
-      last_r <= 1'b0;
-      proto_error_r <= 1'b0;
+      proto_errors_r <= '0;
     end else begin
-      piece_valid_r <= emit && !tunnel;
-      tun_valid_r <= emit && tunnel;
-      first_r <= !continuation;
-      last_r <= last;
-      proto_error_r <= active && (item_bad || (emit && last && !at_tail && next_bad));
+      piece_valid_r <= item_valid && !item_tunnel;
+      tun_valid_r <= item_valid && item_tunnel;
+      proto_errors_r <= 2'(held_valid_r && held_bad && !i_flush) +
+          2'(take && !straddle_r && first_bad);
     end
   end
 
-  assign o_piece_valid = piece_valid_r;
-  assign o_piece_hdr = out_hdr_r;
-  assign o_piece_first = first_r;
-  assign o_piece_last = last_r;
-  assign o_piece_data = out_data_r;
-  assign o_piece_mask = out_mask_r;
-
-  assign o_tun_seg_valid = tun_valid_r;
-  assign o_tun_seg_hdr = out_hdr_r;
-  for (genvar position = 0; position < TUNNEL_SEG_BYTES; position++) begin : g_tun_data
-    assign o_tun_seg_data[position*8+:8] = out_data_r[position*8+:8] & {8{out_mask_r[position]}};
+  always_ff @(posedge i_clk) begin
+    hdr_out_r <= item_hdr;
+    first_r <= !item_continuation;
+    last_r <= item_continuation || item_fits;
+    start_r <= piece_start;
+    stop_r <= piece_stop;
   end
 
-  assign o_proto_error = proto_error_r;
+  bl_clock_gate u_tunnel_gate (
+    .i_clk    (i_clk),
+    .i_en     (item_valid && item_tunnel),
+    .i_test_en(1'b0),
+    .o_gclk   (tunnel_gclk)
+  );
+
+  always_ff @(posedge tunnel_gclk) begin
+    tunnel_data_r <= tunnel_data;
+  end
+
+  // outputs
+  assign o_piece_mask = below(stop_r) & ~below(start_r);
+
+  assign o_piece_valid = piece_valid_r;
+  assign o_piece_hdr = hdr_out_r;
+  assign o_piece_first = first_r;
+  assign o_piece_last = last_r;
+  assign o_piece_data = held_r;
+  assign o_piece_offset = start_r;
+
+  assign o_tun_seg_valid = tun_valid_r;
+  assign o_tun_seg_hdr = hdr_out_r;
+  assign o_tun_seg_data = tunnel_data_r;
+
+  assign o_proto_errors = proto_errors_r;
 
 `ifndef SYNTHESIS
   logic segment_open_r;
+  logic [1:0] held_tag_r;
+  logic [1:0] piece_tag_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
@@ -318,10 +304,30 @@ module bl_flit_rx_unpack #(
     end
   end
 
+  // flit identity, to check that piece data holds for the whole flit
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      held_tag_r  <= '0;
+      piece_tag_r <= '0;
+    end else begin
+      held_tag_r  <= held_tag_r + 2'(take);
+      piece_tag_r <= held_tag_r + 2'(take);
+    end
+  end
+
   a_queue_overflow :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_commit |-> count_after_pop < COUNT_WIDTH'(QUEUE_DEPTH))
-  else $error("bl_flit_rx_unpack: flit queue overflow, piece rule broken");
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_flit_load && waiting |-> take)
+  else
+    $error("bl_flit_rx_unpack: accepted flit overwritten before it was walked, piece rule broken");
+
+  a_piece_data_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_piece_valid && $past(
+    o_piece_valid
+  ) && piece_tag_r == $past(
+    piece_tag_r
+  ) |-> $stable(
+    o_piece_data
+  ));
 
   a_one_piece :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_piece_valid && o_tun_seg_valid));
@@ -334,12 +340,13 @@ module bl_flit_rx_unpack #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_piece_valid && !o_piece_first |-> o_piece_last);
 
-  a_item_in_flit :
+  a_walk_in_flit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    active && !start_r |-> data_start_r <= FLIT_BYTES);
+    held_valid_r |-> end_t'(position_r) <= LAST_HDR);
 
-  a_count_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) count_r <= COUNT_WIDTH'(QUEUE_DEPTH));
+  a_tunnel_whole :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tun_seg_valid |-> o_piece_first && o_piece_last);
 `endif
 
 endmodule

@@ -100,6 +100,7 @@ module tb_gbn;
   logic piece_last;
   logic [FLIT_PAYLOAD_WIDTH-1:0] piece_data;
   logic [FLIT_PAYLOAD_BYTES-1:0] piece_mask;
+  logic [SEG_LEN_WIDTH-1:0] piece_offset;
 
   logic time_req;
   time_msg_t time_msg_tx;
@@ -228,6 +229,7 @@ module tb_gbn;
     logic unused_last;
     logic [FLIT_PAYLOAD_WIDTH-1:0] unused_data;
     logic [FLIT_PAYLOAD_BYTES-1:0] unused_mask;
+    logic [SEG_LEN_WIDTH-1:0] unused_offset;
 
     // side 0 (A) receives from B, side 1 (B) receives from A
     bl_flit_rx u_rx (
@@ -243,6 +245,7 @@ module tb_gbn;
       .o_piece_last    (unused_last),
       .o_piece_data    (unused_data),
       .o_piece_mask    (unused_mask),
+      .o_piece_offset  (unused_offset),
       .o_tun_seg_valid (),
       .o_tun_seg_hdr   (),
       .o_tun_seg_data  (),
@@ -273,6 +276,7 @@ module tb_gbn;
   assign piece_last = g_rx[1].unused_last;
   assign piece_data = g_rx[1].unused_data;
   assign piece_mask = g_rx[1].unused_mask;
+  assign piece_offset = g_rx[1].unused_offset;
 
   int errors;
 
@@ -497,6 +501,7 @@ module tb_gbn;
   // delivered segment stream
   bit open;
   int open_length;
+  int open_offset;
   logic [7:0] got_bytes[SEG_MAX_BYTES];
   bit got_valid[SEG_MAX_BYTES];
 
@@ -513,19 +518,27 @@ module tb_gbn;
         end
         open = 1'b1;
         open_length = int'(piece_hdr.length);
+        open_offset = int'(piece_offset);
+        if (open_offset >= FLIT_PAYLOAD_BYTES) begin
+          fail($sformatf("segment data offset %0d outside the payload", open_offset));
+        end
         for (int k = 0; k < SEG_MAX_BYTES; k++) begin
           got_valid[k] = 1'b0;
         end
       end else if (!open) begin
         fail("continuation piece without an open segment");
       end
-      for (int k = 0; k < SEG_MAX_BYTES; k++) begin
-        if (piece_mask[k]) begin
+      // pieces are not rotated: payload byte b holds segment byte b - offset,
+      // and the second piece of a straddling segment wraps to payload byte 0
+      for (int b = 0; b < FLIT_PAYLOAD_BYTES; b++) begin
+        if (piece_mask[b]) begin
+          int k;
+          k = (b - open_offset + FLIT_PAYLOAD_BYTES) % FLIT_PAYLOAD_BYTES;
           if (got_valid[k] || k >= open_length) begin
             fail($sformatf("byte %0d delivered twice or past the length", k));
           end
           got_valid[k] = 1'b1;
-          got_bytes[k] = piece_data[k*8+:8];
+          got_bytes[k] = piece_data[b*8+:8];
         end
       end
       if (piece_last && open && expected.size() != 0) begin
