@@ -35,11 +35,10 @@ module bl_rxbuf #(
   localparam int unsigned WORD_BITS = 64;
   localparam int unsigned WORD_BYTES = WORD_BITS / 8;
   localparam int unsigned NUM_CLASSES = CC_TUNNEL_REQ;
-  localparam int unsigned CLASS_WIDTH = $clog2(NUM_CLASSES);
   localparam int unsigned DROP_DELAY = 3;
 
   typedef logic [SLOT_WIDTH-1:0] slot_t;
-  typedef logic [CLASS_WIDTH-1:0] class_t;
+  typedef logic [NUM_CLASSES-1:0] class_t;
 
   // stored with the segment in the metadata bank
   typedef struct packed {
@@ -54,6 +53,7 @@ module bl_rxbuf #(
   logic                                                piece_new;
   logic                                                piece_more;
   logic          [CHANNEL_WIDTH-1:0]                   piece_channel;
+  logic          [ NUM_CHANNELS-1:0]                   piece_port;
   logic                                                allowed;
   logic                                                take;
   logic                                                drop;
@@ -102,9 +102,13 @@ module bl_rxbuf #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic          [SEG_LEN_WIDTH-1:0]                   load_offset;
   slot_t                                               load_slot;
-  logic          [   WORD_WIDTH-1:0]                   load_left;
-  logic          [                3:0]                 load_tail;
-  logic          [SEG_LEN_WIDTH-1:0]                   last_byte;
+  logic          [   WORD_WIDTH-1:0]                   load_word;
+  logic          [                2:0]                 load_shift;
+  logic          [SEG_LEN_WIDTH-1:0]                   load_end;
+  logic          [   WORD_WIDTH-1:0]                   load_end_word;
+  logic          [   WORD_BYTES-1:0]                   load_end_keep;
+  logic                                                load_null;
+  logic                                                load_end_two;
 
   // ports
   logic          [ NUM_CHANNELS-1:0]                   port_link;
@@ -125,30 +129,33 @@ module bl_rxbuf #(
 
   // lanes
   logic          [    NUM_LANES-1:0][NUM_CHANNELS-1:0] lane_port;
-  logic          [    NUM_LANES-1:0]                   lane_high;
-  logic          [    NUM_LANES-1:0][             2:0] lane_shift;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_bottom;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_middle;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_top;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_rotate;
   logic          [    NUM_LANES-1:0][   WORD_BITS-1:0] lane_data;
 
   // release and credit return
   logic                                                end_valid;
   logic          [ NUM_CHANNELS-1:0]                   end_port;
   slot_t                                               end_slot;
-  logic                                                end_pool;
   logic                                                end_valid_r;
   logic          [ NUM_CHANNELS-1:0]                   end_port_r;
   slot_t                                               end_slot_r;
-  logic                                                end_pool_r;
-  class_t                                              end_class;
   logic                                                release_valid_r;
   slot_t                                               release_slot_r;
   class_t                                              release_class_r;
   logic          [   DROP_DELAY-1:0]                   drop_valid_r;
   class_t        [   DROP_DELAY-1:0]                   drop_class_r;
-  logic                                                credit_event;
-  class_t                                              credit_class;
+  class_t                                              credit_event;
 
-  function automatic class_t class_of(input logic pool, input logic [CHANNEL_WIDTH-1:0] channel);
-    return pool ? class_t'(CC_POOL_BASE) + class_t'(channel) : class_t'(channel);
+  // credit class of a channel's segment, one-hot
+  function automatic class_t class_of(input logic pool, input logic [NUM_CHANNELS-1:0] channel);
+    class_t hit;
+    hit = '0;
+    hit[CC_RESERVED_BASE+:NUM_CHANNELS] = pool ? '0 : channel;
+    hit[CC_POOL_BASE+:NUM_CHANNELS] = pool ? channel : '0;
+    return hit;
   endfunction
 
   // piece intake
@@ -159,6 +166,11 @@ module bl_rxbuf #(
   assign piece_more = piece_live && !i_piece_first && open_valid_r;
   assign piece_channel = i_piece_hdr.channel[CHANNEL_WIDTH-1:0];
   assign allowed = i_piece_hdr.sop || in_packet_r[piece_channel];
+
+  always_comb begin
+    piece_port = '0;
+    piece_port[piece_channel] = 1'b1;
+  end
   assign take = piece_new && allowed && ready_valid;
   assign drop = piece_new && !(allowed && ready_valid);
   assign write_en = take || (piece_more && !open_drop_r);
@@ -317,9 +329,28 @@ module bl_rxbuf #(
   assign load_hdr = fetch_valid_r ? fetched.hdr : link_hdr;
   assign load_offset = fetch_valid_r ? fetched.offset : link_offset;
   assign load_slot = fetch_valid_r ? fetch_slot_r : write_slot;
-  assign last_byte = load_hdr.length - 1'b1;
-  assign load_left = (load_hdr.length == '0) ? '0 : last_byte[SEG_LEN_WIDTH-1:3];
-  assign load_tail = (load_hdr.length == '0) ? '0 : 4'(last_byte[2:0]) + 4'd1;
+
+  // shape of the segment in its slot: start word and shift, the word and keep
+  // of its last beat, and whether its beats need a second word
+  assign load_word = load_offset[SEG_LEN_WIDTH-1:3];
+  assign load_shift = load_offset[2:0];
+  assign load_null = load_hdr.length == '0 && !load_hdr.eop;
+
+  always_comb begin
+    logic [SEG_LEN_WIDTH-1:0] beats;
+    logic [SEG_LEN_WIDTH-1:0] tail;
+    beats = (load_hdr.length == '0) ? '0 : (load_hdr.length - 1'b1) >> 3;
+    tail = load_hdr.length - (beats << 3);
+    load_end = SEG_LEN_WIDTH'(load_word) + beats;
+    if (load_end >= SEG_LEN_WIDTH'(NUM_BANKS)) begin
+      load_end = load_end - SEG_LEN_WIDTH'(NUM_BANKS);
+    end
+    load_end_word = load_end[WORD_WIDTH-1:0];
+    for (int k = 0; k < WORD_BYTES; k++) begin
+      load_end_keep[k] = SEG_LEN_WIDTH'(k) < tail;
+    end
+    load_end_two = SEG_LEN_WIDTH'(load_shift) + tail > SEG_LEN_WIDTH'(WORD_BYTES);
+  end
 
   // egress ports
   for (genvar p = 0; p < NUM_CHANNELS; p++) begin : g_port
@@ -347,10 +378,13 @@ module bl_rxbuf #(
         .o_head_linked(port_head_linked[p]),
         .i_next_slot  (link_rd_data[SLOT_WIDTH-1:0]),
         .i_load_slot  (load_slot),
-        .i_load_word  (load_offset[SEG_LEN_WIDTH-1:3]),
-        .i_load_shift (load_offset[2:0]),
-        .i_load_left  (load_left),
-        .i_load_tail  (load_tail),
+        .i_load_word  (load_word),
+        .i_load_end_word(load_end_word),
+        .i_load_shift (load_shift),
+        .i_load_end_keep(load_end_keep),
+        .i_load_null  (load_null),
+        .i_load_two   (load_shift != '0),
+        .i_load_end_two(load_end_two),
         .i_load_sop   (load_hdr.sop),
         .i_load_eop   (load_hdr.eop),
         .i_load_user  (load_hdr.tuser),
@@ -389,18 +423,18 @@ module bl_rxbuf #(
       .i_end         (port_end),
       .i_slot        (port_slot),
       .i_shift       (port_shift),
-      .i_pool        (port_pool),
       .i_end_block   (drop_valid_r[0]),
       .o_grant       (port_grant),
       .o_bank_rd_en  (data_rd_en),
       .o_bank_rd_addr(data_rd_addr),
       .o_lane_port   (lane_port),
-      .o_lane_high   (lane_high),
-      .o_lane_shift  (lane_shift),
+      .o_lane_from_bottom(lane_from_bottom),
+      .o_lane_from_middle(lane_from_middle),
+      .o_lane_from_top   (lane_from_top),
+      .o_lane_rotate     (lane_rotate),
       .o_end_valid   (end_valid),
       .o_end_port    (end_port),
-      .o_end_slot    (end_slot),
-      .o_end_pool    (end_pool)
+      .o_end_slot    (end_slot)
   );
 
   // lane l reads words from banks 2l to 2l+2, and lane 3 from banks 6 and 0
@@ -409,8 +443,10 @@ module bl_rxbuf #(
     localparam int unsigned TOP = (2 * l + 2) % NUM_BANKS;
 
     bl_rxbuf_lane u_lane (
-        .i_high  (lane_high[l] && l < NUM_LANES - 1),
-        .i_shift (lane_shift[l]),
+        .i_from_bottom(lane_from_bottom[l]),
+        .i_from_middle(lane_from_middle[l]),
+        .i_from_top   (lane_from_top[l]),
+        .i_rotate     (lane_rotate[l]),
         .i_bottom(data_rd_data[2*l]),
         .i_middle(data_rd_data[MIDDLE]),
         .i_top   ((l < NUM_LANES - 1) ? data_rd_data[TOP] : '0),
@@ -426,10 +462,9 @@ module bl_rxbuf #(
   always_ff @(posedge i_clk) begin
     end_port_r <= end_port;
     end_slot_r <= end_slot;
-    end_pool_r <= end_pool;
     release_slot_r <= end_slot_r;
-    release_class_r <= end_class;
-    drop_class_r <= {drop_class_r[DROP_DELAY-2:0], class_of(i_piece_hdr.pool, piece_channel)};
+    release_class_r <= class_of(|(end_port_r & port_pool), end_port_r);
+    drop_class_r <= {drop_class_r[DROP_DELAY-2:0], class_of(i_piece_hdr.pool, piece_port)};
     if (!i_rst_n || i_flush) begin
       end_valid_r <= 1'b0;
       release_valid_r <= 1'b0;
@@ -442,16 +477,13 @@ module bl_rxbuf #(
   end
 
   always_comb begin
-    end_class = '0;
-    for (int p = 0; p < NUM_CHANNELS; p++) begin
-      if (end_port_r[p]) begin
-        end_class = end_class | class_of(end_pool_r, CHANNEL_WIDTH'(p));
-      end
+    credit_event = '0;
+    if (release_valid_r) begin
+      credit_event = release_class_r;
+    end else if (drop_valid_r[DROP_DELAY-1]) begin
+      credit_event = drop_class_r[DROP_DELAY-1];
     end
   end
-
-  assign credit_event = release_valid_r || drop_valid_r[DROP_DELAY-1];
-  assign credit_class = release_valid_r ? release_class_r : drop_class_r[DROP_DELAY-1];
   assign o_seg_drop = drop_valid_r[0];
 
   bl_rxbuf_credit #(
@@ -461,7 +493,6 @@ module bl_rxbuf #(
       .i_rst_n (i_rst_n),
       .i_flush (i_flush),
       .i_event (credit_event),
-      .i_class (credit_class),
       .o_credit(o_credit)
   );
 

@@ -16,21 +16,21 @@ module bl_rxbuf_alloc #(
     input  logic [NUM_PORTS-1:0]                 i_end,
     input  logic [NUM_PORTS-1:0][SLOT_WIDTH-1:0] i_slot,
     input  logic [NUM_PORTS-1:0][           2:0] i_shift,
-    input  logic [NUM_PORTS-1:0]                 i_pool,
     input  logic                                 i_end_block,
     output logic [NUM_PORTS-1:0]                 o_grant,
 
     output logic [NUM_BANKS-1:0]                 o_bank_rd_en,
     output logic [NUM_BANKS-1:0][SLOT_WIDTH-1:0] o_bank_rd_addr,
 
-    output logic [NUM_LANES-1:0][NUM_PORTS-1:0] o_lane_port,
-    output logic [NUM_LANES-1:0]                o_lane_high,
-    output logic [NUM_LANES-1:0][          2:0] o_lane_shift,
+    output logic [NUM_LANES-1:0][      NUM_PORTS-1:0] o_lane_port,
+    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_from_bottom,
+    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_from_middle,
+    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_from_top,
+    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_rotate,
 
     output logic                  o_end_valid,
     output logic [NUM_PORTS-1:0]  o_end_port,
-    output logic [SLOT_WIDTH-1:0] o_end_slot,
-    output logic                  o_end_pool
+    output logic [SLOT_WIDTH-1:0] o_end_slot
 );
 
   import bl_pkg::*;
@@ -48,22 +48,29 @@ module bl_rxbuf_alloc #(
   logic [ NUM_LANES-1:0]                 high;
   logic [ NUM_LANES-1:0]                 two;
   logic [ NUM_LANES-1:0]                 is_end;
-  logic [ NUM_LANES-1:0]                 pool;
   logic [ NUM_LANES-1:0][SLOT_WIDTH-1:0] slot;
   logic [ NUM_LANES-1:0][           2:0] shift;
   logic [ NUM_LANES-1:0]                 bottom;
   logic [ NUM_LANES-1:0]                 top;
   logic [ NUM_LANES-1:0]                 granted;
+  logic [ NUM_PORTS-1:0]                 from_rot;
+
+  // first set bit of a vector
+  function automatic logic [NUM_PORTS-1:0] first_one(input logic [NUM_PORTS-1:0] vector);
+    logic seen;
+    seen = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      first_one[p] = vector[p] && !seen;
+      seen = seen || vector[p];
+    end
+  endfunction
 
   // round-robin pick starting at the rotating pointer
   function automatic logic [NUM_PORTS-1:0] rr_pick(input logic [NUM_PORTS-1:0] req,
-                                                   input logic [PORT_WIDTH-1:0] rot);
+                                                   input logic [NUM_PORTS-1:0] upper_mask);
     logic [NUM_PORTS-1:0] upper;
-    upper = req & ~((NUM_PORTS'(1) << rot) - 1'b1);
-    if (upper != '0) begin
-      return upper & (~upper + 1'b1);
-    end
-    return req & (~req + 1'b1);
+    upper = req & upper_mask;
+    return (upper != '0) ? first_one(upper) : first_one(req);
   endfunction
 
   // start words served by a lane: 2l and 2l+1, and word 6 alone on lane 3
@@ -81,18 +88,23 @@ module bl_rxbuf_alloc #(
     end
   end
 
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      from_rot[p] = 32'(port_rot_r) <= p;
+    end
+  end
+
   // one candidate port per lane
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       for (int p = 0; p < NUM_PORTS; p++) begin
         lane_req[l][p] = i_req[p] && lane_serves(l, i_word[p]) && !i_flush;
       end
-      pick[l] = rr_pick(lane_req[l], port_rot_r);
+      pick[l] = rr_pick(lane_req[l], from_rot);
       cand[l] = |lane_req[l];
       high[l] = 1'b0;
       two[l] = 1'b0;
       is_end[l] = 1'b0;
-      pool[l] = 1'b0;
       slot[l] = '0;
       shift[l] = '0;
       for (int p = 0; p < NUM_PORTS; p++) begin
@@ -100,7 +112,6 @@ module bl_rxbuf_alloc #(
           high[l]  = high[l] | i_word[p][0];
           two[l]   = two[l] | i_two[p];
           is_end[l] = is_end[l] | i_end[p];
-          pool[l]  = pool[l] | i_pool[p];
           slot[l]  = slot[l] | i_slot[p];
           shift[l] = shift[l] | i_shift[p];
         end
@@ -166,22 +177,24 @@ module bl_rxbuf_alloc #(
     o_end_valid = 1'b0;
     o_end_port = '0;
     o_end_slot = '0;
-    o_end_pool = 1'b0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (granted[l] && is_end[l]) begin
         o_end_valid = 1'b1;
         o_end_port  = o_end_port | pick[l];
         o_end_slot  = o_end_slot | slot[l];
-        o_end_pool  = o_end_pool | pool[l];
       end
     end
   end
 
-  // lane state for the read data
+  // lane selects for the read data, decoded here so the lanes get them from flops
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_lane_high[l]  <= high[l];
-      o_lane_shift[l] <= shift[l];
+      for (int k = 0; k < AXIS_KEEP_WIDTH; k++) begin
+        o_lane_from_bottom[l][k] <= !high[l] && 3'(k) >= shift[l];
+        o_lane_from_middle[l][k] <= high[l] ? 3'(k) >= shift[l] : 3'(k) < shift[l];
+        o_lane_from_top[l][k] <= high[l] && 3'(k) < shift[l];
+        o_lane_rotate[l][k] <= shift[l] == 3'(k);
+      end
     end
     if (!i_rst_n) begin
       o_lane_port <= '0;

@@ -1,51 +1,54 @@
 module bl_rxbuf_credit #(
-    parameter  int unsigned NUM_CLASSES = 2 * bl_pkg::NUM_CHANNELS,
-    localparam int unsigned CLASS_WIDTH = $clog2(NUM_CLASSES)
+    parameter int unsigned NUM_CLASSES = bl_pkg::CC_TUNNEL_REQ
 ) (
     input logic i_clk,
     input logic i_rst_n,
     input logic i_flush,
 
-    input logic                   i_event,
-    input logic [CLASS_WIDTH-1:0] i_class,
+    input logic [NUM_CLASSES-1:0] i_event,
 
     output bl_pkg::credit_count_t [NUM_CLASSES-1:0] o_credit
 );
 
   import bl_pkg::*;
 
-  // the counters take at most one event per cycle, so they share one incrementer
-  logic                                  event_r;
-  logic          [CLASS_WIDTH-1:0]       class_r;
-  credit_count_t                         sum;
-  logic          [NUM_CLASSES-1:0]       count_en;
-  logic          [NUM_CLASSES-1:0]       count_clk;
-  credit_count_t [NUM_CLASSES-1:0]       counts;
+  // The counters take at most one event per cycle, so they share one
+  // incrementer. The event is held one-hot to select and gate the counter.
+  logic          [NUM_CLASSES-1:0] event_r;
+  credit_count_t                   current;
+  credit_count_t                   sum;
+  credit_count_t [NUM_CLASSES-1:0] counts;
 
   always_ff @(posedge i_clk) begin
-    class_r <= i_class;
-    if (!i_rst_n) begin
-      event_r <= 1'b0;
+    if (!i_rst_n || i_flush) begin
+      event_r <= '0;
     end else begin
-      event_r <= i_event && !i_flush;
+      event_r <= i_event;
     end
   end
 
-  assign sum = (i_flush || !i_rst_n) ? '0 : counts[class_r] + 1'b1;
+  always_comb begin
+    current = '0;
+    for (int k = 0; k < NUM_CLASSES; k++) begin
+      current = current | (counts[k] & {CREDIT_COUNT_WIDTH{event_r[k]}});
+    end
+  end
+
+  assign sum = (i_flush || !i_rst_n) ? '0 : current + 1'b1;
 
   for (genvar k = 0; k < NUM_CLASSES; k++) begin : g_count
-    assign count_en[k] = !i_rst_n || i_flush || (event_r && 32'(class_r) == k);
+    credit_count_t count_r;
+    logic count_clk;
 
     bl_clock_gate u_gate (
         .i_clk    (i_clk),
-        .i_en     (count_en[k]),
+        .i_en     (!i_rst_n || i_flush || event_r[k]),
         .i_test_en(1'b0),
-        .o_gclk   (count_clk[k])
+        .o_gclk   (count_clk)
     );
 
-    credit_count_t count_r;
-
-    always_ff @(posedge count_clk[k]) begin
+    // reset and flush load zero through the gate
+    always_ff @(posedge count_clk) begin
       count_r <= sum;
     end
 
@@ -55,8 +58,8 @@ module bl_rxbuf_credit #(
   assign o_credit = counts;
 
 `ifndef SYNTHESIS
-  a_class_range :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_event |-> 32'(i_class) < NUM_CLASSES);
+  a_one_event :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_event));
 `endif
 
 endmodule

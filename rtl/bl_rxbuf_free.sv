@@ -35,8 +35,9 @@ module bl_rxbuf_free #(
   logic                                  pick_valid;
   logic [SLOT_WIDTH-1:0]                 pick_slot;
   logic                                  load;
-  logic [  RX_SLOTS-1:0]                 pick_map;
-  logic [  RX_SLOTS-1:0]                 release_map;
+  logic [NUM_GROUPS-1:0]                 pick_group;
+  logic [NUM_GROUPS-1:0]                 release_group;
+  logic [GROUP_SIZE-1:0]                 release_index;
   logic                                  ready_valid_r;
   logic [SLOT_WIDTH-1:0]                 ready_slot_r;
 
@@ -74,15 +75,21 @@ module bl_rxbuf_free #(
   assign pick_valid = |group_any;
   assign load = pick_valid && (!ready_valid_r || i_take);
 
-  // map update
+  // map update through group and index decoders
   always_comb begin
     for (int g = 0; g < NUM_GROUPS; g++) begin
+      pick_group[g] = load && group_pick[g];
+      release_group[g] = i_release && i_release_slot[SLOT_WIDTH-1-:GROUP_WIDTH] == GROUP_WIDTH'(g);
+    end
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      release_index[i] = i_release_slot[INDEX_WIDTH-1:0] == INDEX_WIDTH'(i);
+    end
+    for (int g = 0; g < NUM_GROUPS; g++) begin
       for (int i = 0; i < GROUP_SIZE; i++) begin
-        pick_map[g*GROUP_SIZE+i] = load && group_pick[g] && index_pick[i];
-        release_map[g*GROUP_SIZE+i] = i_release && i_release_slot == SLOT_WIDTH'(g * GROUP_SIZE + i);
+        free_nxt[g*GROUP_SIZE+i] = (free_r[g*GROUP_SIZE+i] && !(pick_group[g] && index_pick[i]))
+            || (release_group[g] && release_index[i]);
       end
     end
-    free_nxt = (free_r & ~pick_map) | release_map;
   end
 
   always_ff @(posedge i_clk) begin

@@ -22,9 +22,12 @@ module bl_rxbuf_port #(
 
     input logic [             SLOT_WIDTH-1:0] i_load_slot,
     input logic [             WORD_WIDTH-1:0] i_load_word,
+    input logic [             WORD_WIDTH-1:0] i_load_end_word,
     input logic [                        2:0] i_load_shift,
-    input logic [             WORD_WIDTH-1:0] i_load_left,
-    input logic [                        3:0] i_load_tail,
+    input logic [bl_pkg::AXIS_KEEP_WIDTH-1:0] i_load_end_keep,
+    input logic                               i_load_null,
+    input logic                               i_load_two,
+    input logic                               i_load_end_two,
     input logic                               i_load_sop,
     input logic                               i_load_eop,
     input logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_load_user,
@@ -65,8 +68,12 @@ module bl_rxbuf_port #(
   // fields of the segment being read that stay fixed while it is read
   typedef struct packed {
     logic [SLOT_WIDTH-1:0] slot;
+    logic [WORD_WIDTH-1:0] end_word;
     logic [2:0] shift;
-    logic [3:0] tail;
+    logic [AXIS_KEEP_WIDTH-1:0] end_keep;
+    logic is_null;
+    logic two;
+    logic end_two;
     logic eop;
     logic pool;
   } segment_t;
@@ -78,6 +85,9 @@ module bl_rxbuf_port #(
   logic [SLOT_WIDTH-1:0] head_r;
   logic [SLOT_WIDTH-1:0] tail_r;
   logic                  single;
+  logic                  head_load;
+  logic                  head_clk;
+  logic                  tail_clk;
   logic                  fetch_r;
   logic                  fetch_linked_r;
   logic                  bypass;
@@ -92,22 +102,18 @@ module bl_rxbuf_port #(
   logic                  cur_clk;
   logic [WORD_WIDTH-1:0] word_nxt;
   logic [WORD_WIDTH-1:0] word_r;
-  logic [WORD_WIDTH-1:0] left_nxt;
-  logic [WORD_WIDTH-1:0] left_r;
+  logic [WORD_WIDTH-1:0] word_after;
   logic [AXIS_USER_WIDTH-1:0] user_r;
 
   // beat request and landing
   logic                  inflight;
   logic                  kill_r;
   logic                  skip_r;
-  logic [WORD_WIDTH-1:0] req_word;
-  logic [WORD_WIDTH-1:0] req_left;
-  logic [           3:0] req_bytes;
   logic                  land_end;
+  logic                  after_end;
   logic                  land_null;
   logic                  land;
   logic                  drop;
-  logic [           3:0] land_bytes;
 
   // output register
   logic                  pop;
@@ -143,36 +149,52 @@ module bl_rxbuf_port #(
   assign o_fetch_req = list_valid_r && !fetch_r && !i_flush
       && (!cur_valid_r || (o_req && o_req_end));
 
+  assign head_load = commit || (append && !list_valid_r);
+
   always_comb begin
     list_valid_nxt = list_valid_r;
-    head_nxt = head_r;
+    head_nxt = i_link_slot;
     if (commit) begin
       if (fetch_linked_r) begin
         head_nxt = i_next_slot;
       end else if (!single) begin
         head_nxt = tail_r;
-      end else if (append) begin
-        head_nxt = i_link_slot;
-      end else begin
+      end else if (!append) begin
         list_valid_nxt = 1'b0;
       end
-    end else if (append && !list_valid_r) begin
+    end else if (append) begin
       list_valid_nxt = 1'b1;
-      head_nxt = i_link_slot;
     end
     if (i_flush) begin
       list_valid_nxt = 1'b0;
     end
   end
 
-  always_ff @(posedge i_clk) begin
+  bl_clock_gate u_head_gate (
+      .i_clk    (i_clk),
+      .i_en     (head_load),
+      .i_test_en(1'b0),
+      .o_gclk   (head_clk)
+  );
+
+  bl_clock_gate u_tail_gate (
+      .i_clk    (i_clk),
+      .i_en     (append),
+      .i_test_en(1'b0),
+      .o_gclk   (tail_clk)
+  );
+
+  always_ff @(posedge head_clk) begin
     head_r <= head_nxt;
-    if (append) begin
-      tail_r <= i_link_slot;
-    end
-    if (i_fetch) begin
-      fetch_linked_r <= !single;
-    end
+  end
+
+  always_ff @(posedge tail_clk) begin
+    tail_r <= i_link_slot;
+  end
+
+  // taken every cycle and used only in the cycle after a fetch
+  always_ff @(posedge i_clk) begin
+    fetch_linked_r <= !single;
     if (!i_rst_n) begin
       list_valid_r <= 1'b0;
       fetch_r <= 1'b0;
@@ -191,11 +213,15 @@ module bl_rxbuf_port #(
   );
 
   always_ff @(posedge cur_clk) begin
-    cur_r.slot  <= i_load_slot;
-    cur_r.shift <= i_load_shift;
-    cur_r.tail  <= i_load_tail;
-    cur_r.eop   <= i_load_eop;
-    cur_r.pool  <= i_load_pool;
+    cur_r.slot     <= i_load_slot;
+    cur_r.end_word <= i_load_end_word;
+    cur_r.shift    <= i_load_shift;
+    cur_r.end_keep <= i_load_end_keep;
+    cur_r.is_null  <= i_load_null;
+    cur_r.two      <= i_load_two;
+    cur_r.end_two  <= i_load_end_two;
+    cur_r.eop      <= i_load_eop;
+    cur_r.pool     <= i_load_pool;
     if (i_load_sop) begin
       user_r <= i_load_user;
     end
@@ -204,16 +230,13 @@ module bl_rxbuf_port #(
   always_comb begin
     cur_valid_nxt = cur_valid_r;
     word_nxt = word_r;
-    left_nxt = left_r;
     if (land) begin
       cur_valid_nxt = !land_end;
-      word_nxt = next_word(word_r);
-      left_nxt = left_r - 1'b1;
+      word_nxt = word_after;
     end
     if (load) begin
       cur_valid_nxt = 1'b1;
       word_nxt = i_load_word;
-      left_nxt = i_load_left;
     end
     if (i_flush) begin
       cur_valid_nxt = 1'b0;
@@ -222,7 +245,6 @@ module bl_rxbuf_port #(
 
   always_ff @(posedge i_clk) begin
     word_r <= word_nxt;
-    left_r <= left_nxt;
     if (!i_rst_n) begin
       cur_valid_r <= 1'b0;
     end else begin
@@ -233,16 +255,18 @@ module bl_rxbuf_port #(
   // beat request
   // With a beat in flight the request is for the beat after it, so a port
   // that takes every beat is offered one per cycle.
+  // The words of a segment are distinct, so its last beat is the one that
+  // starts at the end word.
   assign inflight = |i_lane_sel;
-  assign req_word = inflight ? next_word(word_r) : word_r;
-  assign req_left = inflight ? left_r - 1'b1 : left_r;
-  assign req_bytes = (req_left == '0) ? cur_r.tail : 4'd8;
+  assign word_after = next_word(word_r);
+  assign land_end = word_r == cur_r.end_word;
+  assign after_end = word_after == cur_r.end_word;
 
   assign o_req = cur_valid_r && !close_pending_r && (!skip_r || !out_valid_r)
-      && !(inflight && left_r == '0) && !i_flush;
-  assign o_req_word = req_word;
-  assign o_req_two = 4'(cur_r.shift) + req_bytes > 4'd8;
-  assign o_req_end = req_left == '0;
+      && !(inflight && land_end) && !i_flush;
+  assign o_req_word = inflight ? word_after : word_r;
+  assign o_req_end = inflight ? after_end : land_end;
+  assign o_req_two = o_req_end ? cur_r.end_two : cur_r.two;
   assign o_slot = cur_r.slot;
   assign o_shift = cur_r.shift;
   assign o_pool = cur_r.pool;
@@ -250,9 +274,7 @@ module bl_rxbuf_port #(
   // landing
   // A beat the register cannot take is dropped and read again later. The beat
   // granted in the same cycle is already on its way and is discarded.
-  assign land_end = left_r == '0;
-  assign land_null = land_end && cur_r.tail == '0 && !cur_r.eop;
-  assign land_bytes = land_end ? cur_r.tail : 4'd8;
+  assign land_null = cur_r.is_null;
   assign pop = out_valid_r && i_tready;
   assign room = !out_valid_r || pop;
   assign land = inflight && !kill_r && !i_flush && (room || land_null);
@@ -279,9 +301,7 @@ module bl_rxbuf_port #(
     for (int l = 0; l < NUM_LANES; l++) begin
       out_nxt.data = out_nxt.data | (i_lane_data[l] & {AXIS_DATA_WIDTH{i_lane_sel[l]}});
     end
-    for (int k = 0; k < AXIS_KEEP_WIDTH; k++) begin
-      out_nxt.keep[k] = 4'(k) < land_bytes && !close_pending_r;
-    end
+    out_nxt.keep = close_pending_r ? '0 : (land_end ? cur_r.end_keep : '1);
     out_nxt.last = (land_end && cur_r.eop) || close_pending_r;
     out_nxt.user = user_r;
   end
