@@ -102,6 +102,10 @@ module bl_flit_rx #(
   logic nak_block_r;
 
   // peer state and time capture
+  logic credit_take;
+  logic vector_ack;
+  logic vector_init;
+  logic field_load;
   credit_vec_t peer_credit;
   logic [WIRE_SEQ_WIDTH-1:0] peer_ack_r;
   logic peer_nak_r;
@@ -225,27 +229,25 @@ module bl_flit_rx #(
     end
   end
 
-  // credit counts, one gated group per class
+  // credit counts, one gated group per class; the three sources are selected
+  // one-hot, and a flush or reset selects none of them and loads zero
+  assign credit_take = good && !i_flush && i_rst_n;
+  assign vector_ack = credit_take && is_ack;
+  assign vector_init = credit_take && is_init;
+  assign field_load = credit_take && !is_ack && !is_init;
+
   for (genvar class_index = 0; class_index < NUM_CREDIT_CLASSES; class_index++) begin : g_credit
+    logic field_hit;
     logic load;
     logic credit_gclk;
     credit_count_t value;
     credit_count_t count_r;
 
-    assign load = !i_rst_n || i_flush || (good && (is_ack || is_init ||
-        hdr_r.credit_class == CREDIT_CLASS_WIDTH'(class_index)));
-
-    always_comb begin
-      if (!i_rst_n || i_flush) begin
-        value = '0;
-      end else if (is_ack) begin
-        value = flit_r[class_index*8+:8];
-      end else if (is_init) begin
-        value = flit_r[(INIT_CREDIT_BYTE+class_index)*8+:8];
-      end else begin
-        value = hdr_r.credit_count;
-      end
-    end
+    assign field_hit = field_load && hdr_r.credit_class == CREDIT_CLASS_WIDTH'(class_index);
+    assign load = !i_rst_n || i_flush || vector_ack || vector_init || field_hit;
+    assign value = (flit_r[class_index*8+:8] & {8{vector_ack}}) |
+        (flit_r[(INIT_CREDIT_BYTE+class_index)*8+:8] & {8{vector_init}}) |
+        (hdr_r.credit_count & {8{field_hit}});
 
     bl_clock_gate u_credit_gate (
       .i_clk    (i_clk),
