@@ -53,7 +53,6 @@ module bl_rxbuf #(
   logic                                                piece_new;
   logic                                                piece_more;
   logic          [CHANNEL_WIDTH-1:0]                   piece_channel;
-  logic          [ NUM_CHANNELS-1:0]                   piece_port;
   logic                                                allowed;
   logic                                                take;
   logic                                                drop;
@@ -144,9 +143,12 @@ module bl_rxbuf #(
   slot_t                                               end_slot_r;
   logic                                                release_valid_r;
   slot_t                                               release_slot_r;
-  class_t                                              release_class_r;
+  logic          [ NUM_CHANNELS-1:0]                   release_port_r;
+  logic                                                release_pool_r;
   logic          [   DROP_DELAY-1:0]                   drop_valid_r;
-  class_t        [   DROP_DELAY-1:0]                   drop_class_r;
+  logic          [   DROP_DELAY-1:0]                   drop_pool_r;
+  logic          [   DROP_DELAY-1:0][CHANNEL_WIDTH-1:0] drop_channel_r;
+  logic          [ NUM_CHANNELS-1:0]                   drop_port;
   class_t                                              credit_event;
 
   // credit class of a channel's segment, one-hot
@@ -166,11 +168,6 @@ module bl_rxbuf #(
   assign piece_more = piece_live && !i_piece_first && open_valid_r;
   assign piece_channel = i_piece_hdr.channel[CHANNEL_WIDTH-1:0];
   assign allowed = i_piece_hdr.sop || in_packet_r[piece_channel];
-
-  always_comb begin
-    piece_port = '0;
-    piece_port[piece_channel] = 1'b1;
-  end
   assign take = piece_new && allowed && ready_valid;
   assign drop = piece_new && !(allowed && ready_valid);
   assign write_en = take || (piece_more && !open_drop_r);
@@ -463,8 +460,10 @@ module bl_rxbuf #(
     end_port_r <= end_port;
     end_slot_r <= end_slot;
     release_slot_r <= end_slot_r;
-    release_class_r <= class_of(|(end_port_r & port_pool), end_port_r);
-    drop_class_r <= {drop_class_r[DROP_DELAY-2:0], class_of(i_piece_hdr.pool, piece_port)};
+    release_port_r <= end_port_r;
+    release_pool_r <= |(end_port_r & port_pool);
+    drop_pool_r <= {drop_pool_r[DROP_DELAY-2:0], i_piece_hdr.pool};
+    drop_channel_r <= {drop_channel_r[DROP_DELAY-2:0], piece_channel};
     if (!i_rst_n || i_flush) begin
       end_valid_r <= 1'b0;
       release_valid_r <= 1'b0;
@@ -477,12 +476,10 @@ module bl_rxbuf #(
   end
 
   always_comb begin
-    credit_event = '0;
-    if (release_valid_r) begin
-      credit_event = release_class_r;
-    end else if (drop_valid_r[DROP_DELAY-1]) begin
-      credit_event = drop_class_r[DROP_DELAY-1];
-    end
+    drop_port = '0;
+    drop_port[drop_channel_r[DROP_DELAY-1]] = drop_valid_r[DROP_DELAY-1];
+    credit_event = class_of(release_pool_r, release_port_r & {NUM_CHANNELS{release_valid_r}})
+        | class_of(drop_pool_r[DROP_DELAY-1], drop_port);
   end
   assign o_seg_drop = drop_valid_r[0];
 

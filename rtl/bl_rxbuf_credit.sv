@@ -13,24 +13,16 @@ module bl_rxbuf_credit #(
   import bl_pkg::*;
 
   // The counters take at most one event per cycle, so they share one
-  // incrementer. The event is held one-hot to select and gate the counter.
-  logic          [NUM_CLASSES-1:0] event_r;
+  // incrementer. The event comes one-hot from flops and selects and gates the
+  // counter directly.
   credit_count_t                   current;
   credit_count_t                   sum;
   credit_count_t [NUM_CLASSES-1:0] counts;
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      event_r <= '0;
-    end else begin
-      event_r <= i_event;
-    end
-  end
-
   always_comb begin
     current = '0;
     for (int k = 0; k < NUM_CLASSES; k++) begin
-      current = current | (counts[k] & {CREDIT_COUNT_WIDTH{event_r[k]}});
+      current = current | (counts[k] & {CREDIT_COUNT_WIDTH{i_event[k]}});
     end
   end
 
@@ -42,7 +34,7 @@ module bl_rxbuf_credit #(
 
     bl_clock_gate u_gate (
         .i_clk    (i_clk),
-        .i_en     (!i_rst_n || i_flush || event_r[k]),
+        .i_en     (!i_rst_n || i_flush || i_event[k]),
         .i_test_en(1'b0),
         .o_gclk   (count_clk)
     );

@@ -43,6 +43,24 @@ module bl_rxbuf_free #(
 
   assign restart = !i_rst_n || i_flush;
 
+  function automatic logic [GROUP_SIZE-1:0] first_index(input logic [GROUP_SIZE-1:0] vector);
+    logic seen;
+    seen = 1'b0;
+    for (int i = 0; i < GROUP_SIZE; i++) begin
+      first_index[i] = vector[i] && !seen;
+      seen = seen || vector[i];
+    end
+  endfunction
+
+  function automatic logic [NUM_GROUPS-1:0] first_group(input logic [NUM_GROUPS-1:0] vector);
+    logic seen;
+    seen = 1'b0;
+    for (int g = 0; g < NUM_GROUPS; g++) begin
+      first_group[g] = vector[g] && !seen;
+      seen = seen || vector[g];
+    end
+  endfunction
+
   // lowest free slot: first group with a free slot, then first slot in it
   assign group_map = free_r;
 
@@ -50,12 +68,12 @@ module bl_rxbuf_free #(
     for (int g = 0; g < NUM_GROUPS; g++) begin
       group_any[g] = |group_map[g];
     end
-    group_pick = group_any & (~group_any + 1'b1);
+    group_pick = first_group(group_any);
     index_map  = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       index_map = index_map | (group_map[g] & {GROUP_SIZE{group_pick[g]}});
     end
-    index_pick = index_map & (~index_map + 1'b1);
+    index_pick = first_index(index_map);
   end
 
   always_comb begin
