@@ -2,11 +2,13 @@ Flit receiver
 =============
 
 ``bl_flit_rx`` takes flits from the PHY, checks their CRC and sequence
-number, keeps the receive side of go-back-N, and hands the segments of
-accepted DATA flits to ``bl_rxbuf`` one piece per cycle. It also delivers the
-header fields of every good flit (ack, nak, credit), the INIT and TIME
-payloads, and the local time at which each flit arrived. The segment
-unpacker and its flit queue are in ``bl_flit_rx_unpack``.
+number and keeps the receive side of go-back-N. It walks the segment headers
+of every accepted DATA flit one item per cycle, hands stream pieces to
+``bl_rxbuf`` as a header, a byte range and the unrotated flit payload, and
+hands tunnel segments to ``bl_tunnel`` whole. It also delivers the header
+fields of every good flit (ack, nak, credit), the INIT and TIME payloads and
+the local time at which a TIME flit arrived. The walk is in
+``bl_flit_rx_unpack``.
 
 Pipeline
 --------
@@ -19,24 +21,23 @@ A flit whose beat 0 is sampled in cycle ``t`` moves through these stages.
    * - cycle
      - work
    * - ``t``
-     - beat 0 is registered with ``i_time``. The CRC of its 32 bytes is
-       computed from the PHY input.
+     - beat 0 (flit header and payload bytes 0 to 27) is registered in the
+       beat-0 register, and the CRC of its 32 bytes is computed from the PHY
+       input. ``i_time`` is registered if the kind field reads TIME.
    * - ``t+1``
-     - beat 1 is registered and the CRC is carried over its 32 bytes.
+     - beat 1 and the beat-0 register are written together into the flit
+       register, and the CRC is carried over beat 1.
    * - ``t+2``
      - CRC and sequence check, credit and ack update, go-back-N update. An
-       accepted DATA flit is copied into the flit queue.
+       accepted DATA flit can have its first item walked in this cycle.
    * - ``t+3``
      - event pulses, ``o_peer_*``, ``o_init_*``, ``o_time_*`` and
-       ``o_ack_seq`` are visible. The unpacker takes the first item of the
-       flit if the queue was empty.
-   * - ``t+4``
-     - the first piece is on ``o_piece_*`` or ``o_tun_seg_*``.
+       ``o_ack_seq`` are visible. The first piece is on ``o_piece_*`` or
+       ``o_tun_seg_*`` if the walker was idle.
 
-The first piece therefore follows beat 1 by three cycles when the queue is
-empty. The two beats of a flit arrive on consecutive cycles, so a new flit
-can enter every second cycle and the receive registers are overwritten at
-``t+2``, in the cycle their contents are copied into the queue.
+A new flit can enter every second cycle. The flit register is written only
+in the beat 1 cycle, so a flit stays in it for at least the two cycles after
+its beat 1.
 
 Beat alignment
 ~~~~~~~~~~~~~~
@@ -44,8 +45,7 @@ Beat alignment
 Beats are taken only while ``i_rx_enable`` is high. The first valid beat
 after ``i_rx_enable`` rises is beat 0. If ``i_phy_rx_valid`` is low in the
 cycle after a beat 0, that half flit is dropped and the next valid beat is
-taken as beat 0. Once a whole flit has been received, a missing beat 1 is
-an assertion failure.
+taken as beat 0.
 
 CRC check
 ---------
@@ -66,7 +66,9 @@ Every flit with a good CRC, whatever its kind or sequence number, pulses
 ``o_peer_credit`` of its class when the class is 0 to 33, and other classes
 are ignored. A good ACK flit loads all 34 counts from payload bytes 0 to 33
 and a good INIT flit from bytes 13 to 46. In those two kinds the vector wins
-over the header field, which the transmitter fills from the same counts.
+over the header field, which the transmitter fills from the same counts. The
+three sources of a count are selected one-hot, so a count costs one AND-OR
+cell per bit.
 
 A good flit of an unknown kind is dropped after its header fields are taken
 and pulses ``o_proto_error``.
@@ -86,7 +88,7 @@ After reset and after ``i_flush``, ``o_ack_seq`` is ``2^SEQ_WIDTH - 1``
    * - case
      - action
    * - ``d = 0``
-     - accept, advance ``o_ack_seq``, copy the flit into the queue, allow a
+     - accept, advance ``o_ack_seq``, hand the flit to the walker, allow a
        new NAK
    * - ``0 < d < 2^(SEQ_WIDTH-1)``
      - drop, pulse ``o_seq_error``, NAK event
@@ -103,74 +105,146 @@ raises ``o_nak_pending`` again. A NAK that is still pending when a flit is
 accepted is sent anyway. The transmitter then replays from the newer ack,
 which costs duplicates but loses nothing.
 
-Unpacking
----------
+Segment walk
+------------
 
-The unpacker works on the oldest flit in the queue and spends one cycle per
-item. An item is a segment header with the data that follows it in the flit,
-or, at the start of a flit, the continuation of a segment that straddled
-from the previous DATA flit. The straddle state (segment header and bytes
-already delivered) is kept across flits.
+An accepted DATA flit waits in the flit register until the walker takes it.
+The walker keeps one flit in the held register with a walk position, and in
+every cycle it looks at exactly one item:
 
-.. list-table:: Piece outputs
+* While the held flit has an item at the walk position, that item is walked.
+  The header is read from a 15-byte window of the held flit at the position
+  (the 3 header bytes and the 12 bytes that a tunnel segment can carry). The
+  window is one shifter over the held register, largest step first, which
+  amounts to a word select followed by a funnel shift within the word.
+* Otherwise, in the same cycle, the walker takes the waiting flit. Its first
+  item is the rest of the segment that straddled out of the previous DATA
+  flit, or else the header at offset 0, read at a fixed position. The flit is
+  copied into the held register at the end of that cycle.
+
+The held flit has no item left when the walk position points at padding
+(channel 31) or a malformed header, or when the last item left fewer than
+three bytes or straddled into the next flit. A flit therefore takes as many
+walk cycles as it has pieces, or one cycle when it has none, and no cycle is
+lost between flits. A walked item is presented on the piece or tunnel
+outputs in the next cycle, while the held register still holds its flit.
+
+.. list-table:: Piece outputs to ``bl_rxbuf``
    :header-rows: 1
 
    * - output
      - value
+   * - ``o_piece_valid``
+     - one piece this cycle. There is no ready signal.
    * - ``o_piece_hdr``
-     - segment header
+     - the segment header, on every piece of the segment
    * - ``o_piece_first``
      - the piece carries the header
    * - ``o_piece_last``
      - the piece carries the last data byte. A zero-length segment is one
        piece with both flags set and an empty mask.
    * - ``o_piece_data``
-     - byte ``k`` is byte ``k`` of the segment
+     - the 56 payload bytes of the flit, not rotated (payload byte ``b`` in
+       bits ``8b+7:8b``), stable while any piece of that flit is presented
    * - ``o_piece_mask``
-     - the bytes this piece carries. A header at payload offset 53 with data
-       gives a first piece with an empty mask.
+     - the payload bytes this piece carries
+   * - ``o_piece_offset``
+     - with ``o_piece_first``, the payload offset ``d`` of the segment's first
+       data byte (header offset plus three). It is 0 when the header sits at
+       offset 53, and 0 on a continuation piece.
 
-The alignment is one 56-byte rotation per piece, shared by all pieces. A
-piece whose data starts at payload offset ``s`` is rotated right by ``s``
-bytes. A continuation is rotated by the data start of its first piece in the
-previous flit, which places its bytes at their segment offset.
+A segment whose header sits at offset ``p`` has its first piece at payload
+bytes ``p+3`` up to its last byte or to byte 55. If it straddles, its second
+piece is the first item of the next accepted DATA flit and covers bytes 0 up
+to ``length - (53 - p) - 1``, which is never more than ``p+2``. The segment
+byte at payload position ``b`` is therefore byte ``(b - d) mod 56`` of the
+segment in both pieces. A header at offset 53 gives a first piece with an
+empty mask (first set, last clear unless the length is zero) and the data
+follows from byte 0 of the next flit. No other piece comes between the two
+pieces of a segment.
 
-While an item is unpacked, the header of the following item is read from
-the queue entry at the end offset of the current piece. The flit is finished
-in the same cycle when fewer than three bytes remain, when the next header
-has channel 31, when the next header is malformed, or when the current
-segment straddles. Padding therefore costs no cycle. Only a flit that starts
-with padding or a malformed header takes one cycle without a piece.
+``o_piece_valid``, ``o_piece_hdr``, ``o_piece_first``, ``o_piece_last`` and
+``o_piece_offset`` are flop outputs. ``o_piece_mask`` is decoded from the
+registered start and stop of the piece by two thermometer codes, and
+``o_piece_data`` is the held register.
+
+Tunnel segments
+~~~~~~~~~~~~~~~
+
+A tunnel segment (channel 16 or 17) takes a walk cycle like any other item.
+Its data is the tail of the header window (or payload bytes 3 to 14 when it
+is the first item of its flit), bytes past the length are cleared, and the
+result is registered on ``o_tun_seg_data`` with data byte 0 in bits 7:0.
+``o_tun_seg_hdr`` is the same register as ``o_piece_hdr``, and
+``o_tun_seg_valid`` and ``o_piece_valid`` are never high together.
+
+Malformed headers
+~~~~~~~~~~~~~~~~~
 
 A header is malformed when its channel is 18 to 30 or a stream channel of
-``NUM_CHANNELS`` or above, or when its length is over 56. A tunnel segment
-(channel 16 or 17) is also malformed when its length is over 12 or it does
-not end in its flit. A malformed header pulses ``o_proto_error`` and the rest
-of its flit is treated as padding. Tunnel segments go to ``o_tun_seg_*``
-whole, with data byte 0 in bits 7:0 and bytes past the length zero. They
-take an unpacking cycle like any other piece. A tunnel header that is
-malformed only by its length or position is found when it is unpacked, not
-by the lookahead, so it costs one cycle without a piece.
+``NUM_CHANNELS`` or above, or when its length is over 56. A tunnel segment is
+also malformed when its length is over 12 or it does not end in its flit. A
+malformed header is found in the cycle it is walked, pulses
+``o_proto_error``, and the rest of its flit is treated as padding. A flit
+that starts with padding or a malformed header takes one walk cycle without a
+piece.
 
-Flit queue
-----------
+Flit storage
+------------
 
-The queue holds two accepted flits. A third flit register receives beats and
-holds the flit being checked. The size follows from the transmitter's piece
-rule, under which the piece debt is never below zero and a DATA flit may
-raise it to at most one. Let ``B`` be the number of unpacking cycles still
-owed just after a flit enters the queue. Between two flits at least two
-cycles pass, each DATA flit adds at most its piece count (one cycle for a
-flit without pieces), and every flit slot lowers the debt by two. By
-induction ``B`` is at most the debt plus two, so at most three. The flit
-before the newest one therefore has at most one cycle of work left when the
-newest enters, and all older flits are finished. Two entries are enough, and
-the assertion ``a_queue_overflow`` checks it.
+The receiver keeps 140 bytes of flit payload, and this is the least that
+keeps up with one piece per cycle when the piece descriptors are registered.
 
-Note that the bound needs the debt to be floored at zero after DATA flits
-with fewer than two pieces as well as after empty slots. Without that floor
-a run of one-piece flits would let a later run of three-piece flits
-overflow any queue.
+.. list-table::
+   :header-rows: 1
+
+   * - register
+     - bytes
+     - written
+     - holds
+   * - beat-0 register
+     - 28 and the flit header
+     - every beat 0
+     - the first half of the arriving flit
+   * - flit register
+     - 56
+     - every beat 1
+     - the flit being checked, then an accepted flit until it is walked
+   * - held register
+     - 56
+     - when the walker takes a flit
+     - the flit whose pieces are presented
+
+The bound on the walker's backlog comes from the transmitter's piece rule.
+The piece debt is raised by the piece count minus two for every DATA flit,
+lowered by two for every flit slot without one, floored at zero, and never
+exceeds one. A flit costs ``max(pieces, 1)`` walk cycles, at most three. Let
+``U`` be the walk cycles still owed, the new flit included, in the cycle a
+flit is checked. Then ``U`` is at most the debt after that flit plus two, by
+induction over flits. When ``k`` slots (``2k`` cycles) separate two checked
+flits and the older work is not finished, the debt after the newer flit is
+at least the old debt minus ``2k`` plus its piece count, while the owed work
+grows by its walk cycles less ``2k``. A zero-piece flit costs one cycle
+instead of none, and that single cycle is covered because the old debt is at
+most one. So ``U`` is at most three. A flit checked in cycle ``a`` is
+walked in cycles ``a`` to ``a+2`` and presented in ``a+1`` to ``a+3``, and at
+most one cycle of older work remains when it is checked, so it is taken into
+the held register no later than the end of ``a+1``. That is the earliest edge
+at which the next beat 1 can overwrite the flit register, and the held
+register changes only when the walker takes the next flit, after the last
+piece of the old one.
+
+The storage cannot be smaller. With a debt of one and two-piece flits back
+to back, each flit is walked in ``a+1`` and ``a+2`` after its check in ``a``.
+In cycle ``a+1`` the last piece of the previous flit is presented from the
+held register, the checked flit waits in the flit register, and the beat 0
+of the following flit is already registered. Presenting pieces in the cycle
+they are walked would save the 28-byte beat-0 register but needs a 448-bit
+select in front of ``o_piece_data`` and puts the header shifter and mask
+decode in the same cycle as the write in ``bl_rxbuf``.
+
+The assertion ``a_queue_overflow`` checks in every simulation that no
+accepted flit is overwritten in the flit register before the walker took it.
 
 INIT and TIME
 -------------
@@ -184,26 +258,30 @@ A good TIME flit pulses ``o_time_valid``. ``o_time_msg`` holds the frame
 time (bytes 0 to 7), the transmit stamp (8 to 15), the measurement (16 to
 23) and the measurement valid bit (byte 24 bit 0), all little-endian.
 ``o_time_capture`` is the value of ``i_time`` in the cycle beat 0 of that
-flit was sampled. A TIME flit with a bad CRC produces no ``o_time_valid``.
+flit was sampled, and it holds until the next good TIME flit. A TIME flit
+with a bad CRC produces no ``o_time_valid``.
 
-The INIT and TIME fields share one payload register of 25 bytes, so they
-are valid only in the cycle of their own pulse and until the next INIT or
-TIME flit.
+The INIT and TIME fields are read from the flit register, which still holds
+the flit in the cycle of its pulse because the next beat 1 cannot come
+before that cycle. They are valid only in that cycle, and the consumers must
+sample them with the pulse (``a_message_held``).
 
 Flush
 -----
 
 ``i_flush`` sets ``o_ack_seq`` to ``2^SEQ_WIDTH - 1``, clears the NAK state,
-the straddle state and the flit queue, and sets ``o_peer_credit`` to zero.
-A DATA flit in the check stage in the same cycle is not accepted, and no
-piece is produced in that cycle.
+the straddle state, the waiting flit and the walk, and sets
+``o_peer_credit`` to zero. A DATA flit in the check stage in the same cycle
+is not accepted, and no item is walked in that cycle, so no piece follows
+the flush. A piece presented in the flush cycle itself was walked before it.
 
 Protocol error pulses
 ---------------------
 
-An unknown flit kind and a malformed header can be found in the same cycle.
-The second pulse of ``o_proto_error`` is then delayed by a cycle, through a
-small backlog counter that saturates at three.
+An unknown flit kind, a malformed header in the held flit and a malformed
+first header of the waiting flit can all be found in the same cycle.
+``o_proto_error`` pulses once per event, and pulses that meet are delayed by
+a cycle each through a backlog counter that saturates at three.
 
 Assertions
 ----------
@@ -213,8 +291,6 @@ Assertions
 
    * - name
      - property
-   * - ``a_beats_back_to_back``
-     - once aligned, beat 1 follows beat 0 while ``i_rx_enable`` is high
    * - ``a_one_check_result``
      - a checked flit is accepted, ahead, duplicate or bad, at most one
    * - ``a_pending_needs_event``
@@ -224,8 +300,14 @@ Assertions
        armed raises ``o_nak_pending``
    * - ``a_good_or_bad``
      - no flit is both good and bad
+   * - ``a_message_held``
+     - the flit register is not written in the cycle before an INIT or TIME
+       pulse
    * - ``a_queue_overflow``
-     - an accepted flit always finds a free queue entry
+     - an accepted flit is always taken by the walker before the flit
+       register is written again
+   * - ``a_piece_data_stable``
+     - ``o_piece_data`` does not change between two pieces of one flit
    * - ``a_one_piece``
      - at most one piece or tunnel segment per cycle
    * - ``a_first_before_last``
@@ -233,8 +315,10 @@ Assertions
        continues an open segment
    * - ``a_continuation_is_last``
      - a continuation piece always ends its segment
-   * - ``a_item_in_flit``, ``a_count_range``
-     - unpacker offsets and queue count stay in range
+   * - ``a_tunnel_whole``
+     - a tunnel segment is handed over as one piece
+   * - ``a_walk_in_flit``
+     - the walk position never passes offset 53
 
 Verification
 ------------
@@ -242,29 +326,35 @@ Verification
 Besides the top-level tests, the receiver runs in ``make unit-gbn`` against
 ``bl_flit_tx`` on both the forward and the return path, with random and
 chosen CRC errors, lost NAKs, corrupted ACK-only flits, bursts of three-piece
-flits and retrains. The testbench checks the delivered segment stream against
-the granted one and the TIME fields against what was sent, and every
-assertion above is on. The transmitter document lists the phases.
+flits and retrains. The testbench rebuilds every segment from the unrotated
+piece data and ``o_piece_offset``, compares it with the granted one, and
+checks the TIME fields against what was sent, with every assertion above on.
+The transmitter document lists the phases.
 
 Area
 ----
 
-.. list-table:: Yosys generic synthesis, full size, before technology mapping
+.. list-table:: Cell counts of ``bl_flit_rx``, full size
    :header-rows: 1
 
-   * - group
-     - cells
-   * - flip-flops and clock-gate latches
-     - 2,670
-   * - multiplexers (rotation, queue shift, header lookup)
-     - 4,780
-   * - XOR and XNOR (CRC, compares)
-     - 2,340
-   * - other gates
-     - 1,030
-   * - total
-     - 10,820
+   * - version
+     - flip-flops
+     - Yosys generic cells (``make cells``)
+     - ASAP7 cells, unit alone
+   * - piece rotation, two-flit queue, piece register
+     - 2,632
+     - 11,245
+     - 16,599
+   * - held flit, unrotated pieces
+     - 1,785
+     - 8,390
+     - 8,514
 
-The receiver is well over its budget of 4,000 cells. The 448-bit rotation,
-the 32-byte CRC and the 1,344 bits of flit storage account for most of it,
-and none of them was mapped to ASAP7 cells for this figure.
+The ASAP7 figures come from the reference flow's synthesis step run on this
+unit alone, with the project's library settings and without ``ABC_AREA``.
+The CRC takes about 2,100 of the ASAP7 cells and the 1,785 flip-flops one
+cell each. About 600 are buffers that separate output ports driven by one
+net (``o_peer_credit`` and the credit field of ``o_init_msg``, the INIT and
+TIME fields, the two header outputs), which a flat synthesis does not need.
+The header and tunnel window is the largest remaining block of logic. The
+unit stays about twice its budget of 4,200 cells.
