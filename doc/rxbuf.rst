@@ -3,10 +3,10 @@ RX buffer
 
 ``bl_rxbuf`` stores the stream segments that ``bl_flit_rx`` unpacks and plays
 them out on the 16 egress ports. It holds ``RX_SLOTS`` (128) slots of 56 data
-bytes, shared by all channels. A segment takes exactly one slot whatever its
-length, so a slot is also the unit of credit.
-
-The unit is split into four files:
+bytes shared by all channels. A segment takes exactly one slot whatever its
+length, so a slot is also the unit of credit. Segment data is stored at the
+byte positions it had in the flit payload and is aligned only on the way out,
+by one 8-byte funnel shift per egress lane.
 
 .. list-table::
    :header-rows: 1
@@ -14,22 +14,57 @@ The unit is split into four files:
    * - module
      - contents
    * - ``bl_rxbuf``
-     - piece intake, the nine RAM banks, the egress lanes, slot release and
-       credit counters
+     - piece intake, the nine RAM banks, segment fetch, the load bus, slot
+       release and the credit event
    * - ``bl_rxbuf_free``
-     - free-slot map and the pipelined search that keeps one slot ready
+     - free-slot map with a find-first encoder and one ready slot
    * - ``bl_rxbuf_alloc``
-     - the per-cycle match of ports to banks and lanes, and the round-robin
-       pick of the port that fetches its next segment
+     - the per-cycle pick of one port per lane, bank read addresses and the
+       decoded lane selects
+   * - ``bl_rxbuf_lane``
+     - one per lane: the merge of two slot words and the rotation into a beat
    * - ``bl_rxbuf_port``
-     - one instance per egress port: the channel list, the segment being read,
-       and the 2-entry output buffer
+     - one per egress port: the channel list, the segment being read and the
+       output register
+   * - ``bl_rxbuf_credit``
+     - the 32 cumulative credit counters with one shared incrementer
+
+Piece interface
+---------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - port
+     - meaning
+   * - ``i_piece_valid``
+     - one piece in this cycle, never refused
+   * - ``i_piece_hdr``
+     - the segment header, on every piece of the segment
+   * - ``i_piece_first``
+     - the piece carries the segment header
+   * - ``i_piece_last``
+     - the piece carries the last data byte of the segment
+   * - ``i_piece_data``
+     - the 56 payload bytes of the flit, unrotated (byte ``b`` in bits
+       ``8b+7:8b``)
+   * - ``i_piece_mask``
+     - the payload bytes that belong to this piece
+   * - ``i_piece_offset``
+     - with ``i_piece_first``, the payload offset ``d`` of the first data
+       byte (header offset plus 3, or 0 when the header sits at offset 53)
+
+A segment is one piece, or two when its data crosses the end of the flit
+payload. The second piece is the first item of the next DATA flit, and
+nothing but a flush comes between the two. A header at offset 53 with data
+gives a first piece with an empty mask. A zero-length segment is one piece
+with both flags set and an empty mask.
 
 Storage
 -------
 
 Every bank is a ``bl_ram_1r1w`` of ``RX_SLOTS`` x 64 bits with a bit write
-mask. Slot ``s`` is row ``s`` of every bank.
+mask, and slot ``s`` is row ``s`` of every bank.
 
 .. list-table::
    :header-rows: 1
@@ -39,80 +74,118 @@ mask. Slot ``s`` is row ``s`` of every bank.
      - written
      - read
    * - data 0 to 6
-     - data word ``j`` of the slot (segment bytes ``8j`` to ``8j+7``)
-     - every piece, one masked row write across the banks
-     - one word per granted egress beat
+     - payload word ``j`` of the flit in data bank ``j``
+     - every kept piece, with its byte mask
+     - one or two words per granted beat
    * - metadata
-     - the segment header (length, sop, eop, tuser, pool)
+     - the segment header and the start offset ``d``
      - the first piece of a kept segment
-     - when a listed segment starts
+     - when a listed segment is fetched
    * - link
      - the next slot of the same channel
      - when a segment joins a list that is not empty
-     - when a segment starts and at least one more is listed
+     - when a segment is fetched and at least one more is listed
 
-A slot is read only after it has been linked, and it is not written again
-until it has been released. Slot allocation, linking and release follow from
-this rule, so no bank ever sees a read and a write of one row in one cycle.
-The rule is checked by an assertion on each bank.
+A segment with start offset ``d`` occupies slot bytes ``d`` to 55 and then 0
+onward. The two pieces never overlap, because the second is at most ``d``
+bytes long. Beat ``k`` of the segment starts at slot byte ``d + 8k`` modulo
+56, which is word ``(d/8 + k) mod 7`` at byte ``d mod 8``, so every beat of a
+segment has the same shift and its words follow each other, word 6 then word
+0.
+
+A slot is read only after its segment is linked, and it is not written again
+until it has been released, so no bank sees a read and a write of one row in
+one cycle. The metadata bank is written only for a new slot and read only for
+a listed one. The link bank is read at the list head only when the head is
+not the tail, and written only at the tail. Each of these rules has an
+assertion.
 
 Free list
 ---------
 
-The free list is a bit map with one bit per slot. A ready register always
-holds one slot taken out of the map, so a first piece never waits for the
-search. The search runs in two stages. The first stage finds the first and
-second free slot of each group of 16, and the second stage picks the lowest
-group. Because the group summary is one cycle old, it can still show the slot
-picked in the previous cycle. The second stage then takes that group's second
-free slot, so one slot can be handed out every cycle. Reset and flush load
-slot 0 into the ready register and a matching group summary, so the first
-piece after either is served at once.
+The free list is a map of one bit per slot. A ready register holds one slot
+taken out of the map, so a first piece never waits. The map is split into
+groups of 16. The encoder picks the first group with a free slot and the
+first free slot in it, and the pick loads the ready register whenever it is
+empty or taken in the same cycle. The map takes at most one pick and one
+release per cycle, each through a group and an index decoder. Reset and flush
+load slot 0 into the ready register and mark the others free.
 
 Piece intake
 ------------
 
-Pieces arrive at most one per cycle and are never refused. A first piece is
-kept when its channel may start a segment (the header has sop, or the
-channel's last kept header had no eop) and a slot is ready. A kept segment
-takes the ready slot, and its metadata word and its data bytes are written in
-the same cycle. The slot, header and keep decision of a segment whose last
-piece is still to come are held in one set of registers, because segments
-never interleave on the wire. The second piece is written with the byte mask
-it carries.
+A first piece is kept when its channel may start a segment (the header has
+sop, or the channel's last kept header had no eop) and a slot is ready. A kept
+segment takes the ready slot, and its metadata word and its data bytes are
+written in the same cycle. The slot, header, offset and keep decision of a
+segment whose last piece is still to come are held in one set of registers.
 
 A segment is dropped whole when its first piece finds no ready slot, or when
 it has no sop on a channel that is not inside a packet. ``o_seg_drop`` pulses
-one cycle later, and the counter of the segment's credit class is incremented
-at once, so the sender gets the credit back. A drop for lack of a slot keeps
-the channel's packet state as if the segment had been kept, so the rest of the
-packet still frames correctly. Simulation prints a warning for that case,
-because a peer that obeys credits never causes it.
+one cycle later. A drop for lack of a slot keeps the channel's packet state
+as if the segment had been kept, so the rest of the packet still frames
+correctly. Simulation prints a warning for that case, because a peer that
+obeys credits never causes it.
 
 The segment is linked in the cycle its last piece is written. When the
-channel's list is empty and its port is idle, the segment becomes the port's
-current segment directly, without a metadata read. Otherwise it is appended
-to the list (the old tail's link word is written) and started later.
+channel's list is empty, its port has no segment and no fetch is returning,
+the segment becomes the port's current segment at once over the load bus.
+Otherwise it is appended to the list (the old tail's link word is written)
+and fetched later.
 
 Egress
 ------
 
-Each port reads one segment at a time. A port fetches its next segment with
-one metadata read and, when the list holds at least two segments, one link
-read of the list head. One port per cycle is served, with rotating priority.
-A port may fetch while its last word is still waiting for a bank, and the
-fetched segment is dropped unused if that word has not gone by the time the
-metadata arrives. This hides the fetch behind the last beat and leaves a
-one-cycle gap between segments of one port.
+Each port reads one segment at a time. Its current segment is held as the
+slot, the start shift ``d mod 8``, the word and keep of the last beat, two
+flags that tell whether a beat needs a second word, eop and pool. These are
+computed once on the shared load bus and loaded through a clock gate. The
+port's word counter and the output register are the only state that changes
+per beat.
 
-Every cycle the allocator gives each data bank to one requesting port (rotating
-priority over ports) and then gives the four lanes to the first four busy banks
-(rotating priority over banks). A port asks for the bank of its next word when
-its output buffer will have room, counting beats in flight. A lane returns the
-word in the next cycle together with TKEEP, TLAST and TUSER, and the word is
-written into the port's output buffer. The output buffer entries are clock
-gated through ``bl_clock_gate``. A stalled port keeps at most its own two
-entries and its current segment, and never holds a lane or a bank.
+A port fetches its next segment with one metadata read and, when the list
+holds more than one segment, one link read of the list head. One port per
+cycle is served, with rotating priority. A port that is requesting the last
+beat of its segment may fetch, and the fetched segment loads in the cycle that
+beat lands. If the beat does not land, the fetch is discarded and repeated.
+The first beat of the next segment is requested in the cycle after the load,
+so a port loses one cycle between segments.
+
+Lanes
+~~~~~
+
+The four lanes are placed by the start word of a beat. Lane ``l`` serves beats
+that start at word ``2l`` or ``2l+1`` and reads banks ``2l`` to ``2l+2``. Lane
+3 serves beats that start at word 6 and reads banks 6 and 0. A port's beats
+walk through the lanes as its word advances, so every lane delivers to every
+port. Each cycle each lane picks one requesting port with rotating priority.
+Neighbouring lanes share one bank (banks 2, 4, 6 and 0). When both of their
+picks need it, the lanes are granted in an order that rotates every cycle and
+the later one waits.
+
+A beat needs a second word when its shift is not zero and it has more bytes
+than remain in the first word. The lane merges the two words byte by byte
+(bytes at or above the shift from the first word, the rest from the second)
+and rotates the result right by the shift. The merge and rotate selects are
+decoded in the allocator and held in flops, because the mapper folds a
+decoder into the 64-bit data path at about twice the cell count.
+
+At most one granted beat per cycle ends a segment, so at most one slot is
+released per cycle.
+
+Output register
+~~~~~~~~~~~~~~~
+
+Each port has one output register, clock gated through ``bl_clock_gate``. A
+port requests a beat one cycle ahead of its landing. With a beat already in
+flight it requests the beat after it, so a port that takes every beat is
+offered one per cycle. A beat lands when the register is empty or is popped
+in that cycle. Otherwise it is dropped, the beat requested behind it is
+discarded, and the port requests again only once the register is empty. The
+port's word counter advances only when a beat lands, so a dropped beat is
+read again from its slot, which stays allocated until its last beat lands. A
+stalled port therefore holds its own register and slots and never a lane or a
+bank for more than the cycle of a drop.
 
 .. list-table::
    :header-rows: 1
@@ -120,60 +193,69 @@ entries and its current segment, and never holds a lane or a bank.
    * - beat
      - TKEEP
      - TLAST
-   * - word ``j`` of a segment of ``L`` bytes, ``L > 0``
-     - bytes ``0`` to ``min(8, L - 8j) - 1``
-     - last word of an eop segment
+   * - beat ``k`` of a segment of ``L`` bytes, ``L > 0``
+     - bytes ``0`` to ``min(8, L - 8k) - 1``
+     - last beat of an eop segment
    * - zero-length segment with eop
      - zero
      - set
    * - zero-length segment without eop
-     - no beat
+     - no beat (the slot is released without using the register)
      -
+   * - close after a flush
+     - zero
+     - set
 
 TUSER on every beat is the tuser of the packet's sop segment.
 
 The latency from the link of a segment on an idle port to TVALID is 3 cycles:
-the word is read in the cycle after the link, lands in the next cycle and is
-visible in the one after. The port's TREADY enters the allocator in the same
-cycle, because a port with a full 2-entry buffer must be granted in the cycle
-it pops a beat to sustain one beat per cycle.
+the first beat is requested in the cycle after the link, lands in the next
+and is visible in the one after. While a fetch is returning, the link goes to
+the list instead and TVALID comes 3 cycles later than that.
 
 Credits
 -------
 
-A slot is released when its last beat is written into the output buffer, or
-when a zero-length segment without eop starts. Release sets the free bit and
-increments the cumulative 8-bit counter of the class the segment was sent on
-(``channel`` for reserved credit, ``16 + channel`` when its pool bit is set).
-``o_credit`` shows the counters of classes 0 to 31 directly. Up to three
-events can hit one class in a cycle (a lane release, a fetch release and a
-drop).
+A slot is released in the cycle after its last beat lands. Release sets the
+free bit and increments the cumulative 8-bit counter of the class the segment
+was sent on (``channel`` for reserved credit, ``16 + channel`` when its pool
+bit is set), and ``o_credit`` shows the new value one cycle later. A dropped
+segment increments its class counter three cycles after its first piece. The
+allocator grants no segment end while a drop is in the first stage of that
+delay, so a drop and a release never reach the counters in the same cycle, and
+the 32 counters share one incrementer selected one-hot. ``o_credit`` carries
+classes 0 to 31.
 
 Flush
 -----
 
-``i_flush`` frees every slot, empties every list, clears every counter and
-the partial-segment state, and stops egress reads for that cycle. A piece
-presented with the flush, or a later piece of a segment cut by it, is ignored.
-Beats already in an output buffer still go out. A port whose last written beat
-left a packet open then writes one beat with TKEEP zero and TLAST before it
-takes any new data.
+``i_flush`` frees every slot, empties every list, clears every counter, the
+partial-segment state, the beats in flight and the pending release and drop
+credits. A piece presented with the flush, or a later piece of a segment cut
+by it, is ignored. A beat already in an output register still goes out. A
+port whose last written beat left a packet open then writes one beat with
+TKEEP zero and TLAST before it takes any new data.
 
 Assertions
 ----------
 
 The unit checks that no slot is allocated twice or released when not in use,
 that the free count plus the ready slot plus the slots in use equals
-``RX_SLOTS``, that no output buffer overflows, that an egress beat is stable
-while TREADY is low, that no bank row is read and written in one cycle, and
-that pieces arrive in order.
+``RX_SLOTS``, that a drop and a release never meet at the counters, that no
+bank row is read and written in one cycle, that two lanes never get one bank,
+that at most one segment end is granted per cycle, that an egress beat is
+stable while TREADY is low, and that pieces arrive in order with an offset
+inside the payload.
 
 Verification
 ------------
 
 ``dv/unit/rxbuf/tb_rxbuf.sv`` drives pieces as ``bl_flit_rx`` does and checks
 the egress ports against a per-channel queue model written from the rules on
-this page. Each seed runs these phases:
+this page. Each segment's header is placed at a random payload offset (one in
+ten at offset 53), so its data starts at any offset, and a segment that
+crosses the end of the payload is driven as two pieces. Bytes outside the
+piece mask and all idle inputs are random. Each seed runs these phases:
 
 .. list-table::
    :header-rows: 1
@@ -187,6 +269,8 @@ this page. Each seed runs these phases:
    * - 3,000 random segments within credits (reservation 4, pool 64, cap 32),
        random TREADY per port
      - every byte, TKEEP, TLAST and TUSER, no drop, credit counters
+   * - the same back to back with little backpressure
+     - as above, with ports contending for lanes
    * - the same with one port stalled for good
      - every other port drains while the stalled port holds data
    * - 134 segments on one stalled channel
@@ -197,18 +281,40 @@ this page. Each seed runs these phases:
    * - 2,000 random segments after the flush
      - as the random phase, counters restarted at zero
 
-Input bytes outside the piece mask and all idle inputs are random. The
-testbench runs with ``make unit-rxbuf`` on the seeds in
-``dv/unit/rxbuf/seeds``.
+The testbench runs with ``make unit-rxbuf`` on the seeds in
+``dv/unit/rxbuf/seeds``. It does not measure per-port throughput.
 
 Area
 ----
 
-A Yosys run of the unit alone, with the RAMs and clock gates as black boxes
-and ASAP7 RVT cells mapped by ABC, gives about 23,400 cells, against 8,500 in
-the plan. About 4,100 of them are flops, of which 2,464 are the output
-buffers. Most of the rest is the 4-to-16 lane-to-port write multiplexers, the
-output-buffer read multiplexers, the 7-to-4 bank-to-lane multiplexers, the
-per-lane and per-bank selection of port state, and the per-port list and
-segment registers with their load multiplexers. The figure has not been
-checked in the full synthesis flow.
+The figures below come from Yosys on the unit alone, with the RAMs and clock
+gates as black boxes: ``make cells UNIT=bl_rxbuf`` for generic cells, and a
+mapping to the ASAP7 RVT slow-corner cells with the synthesis flow's ABC
+speed script at 2.5 ns for the ASAP7 estimate. That mapping gives 24,948 for
+the previous version, which the full flow measured at 25,035. The unit has not
+been run through ``make synth`` in this form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - ASAP7 cells (estimate)
+   * - 16 ports (list, segment, output register of 77 bits and its 4-to-1
+       lane select)
+     - 7,950
+   * - allocator (four lane picks, port state selects, decoded lane selects)
+     - 2,240
+   * - four lanes (merge and rotate)
+     - 1,730
+   * - free list and ready slot
+     - 790
+   * - credit counters
+     - 520
+   * - intake, fetch, load bus and release
+     - about 800
+   * - whole unit
+     - 14,030
+
+The plan's line for the unit is 5,500. The output registers and their lane
+select alone take about 4,600 cells, so the line cannot be met with one
+77-bit register per port fed from four lanes.
