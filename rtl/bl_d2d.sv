@@ -188,6 +188,7 @@ module bl_d2d #(
   logic piece_last;
   logic [FLIT_PAYLOAD_WIDTH-1:0] piece_data;
   logic [FLIT_PAYLOAD_BYTES-1:0] piece_mask;
+  logic [SEG_LEN_WIDTH-1:0] piece_offset;
 
   // go-back-N state between receiver and transmitter
   logic [WIRE_SEQ_WIDTH-1:0] rx_ack_seq;
@@ -490,6 +491,7 @@ module bl_d2d #(
     .o_piece_last    (piece_last),
     .o_piece_data    (piece_data),
     .o_piece_mask    (piece_mask),
+    .o_piece_offset  (piece_offset),
     .o_tun_seg_valid (tun_seg_valid),
     .o_tun_seg_hdr   (tun_seg_hdr),
     .o_tun_seg_data  (tun_seg_data),
@@ -525,6 +527,7 @@ module bl_d2d #(
     .i_piece_last   (piece_last),
     .i_piece_data   (piece_data),
     .i_piece_mask   (piece_mask),
+    .i_piece_offset (piece_offset),
     .o_m_axis_tvalid(m_axis_tvalid),
     .i_m_axis_tready(i_m_axis_tready),
     .o_m_axis_tdata (o_m_axis_tdata),
