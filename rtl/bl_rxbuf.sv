@@ -128,9 +128,11 @@ module bl_rxbuf #(
 
   // lanes
   logic          [    NUM_LANES-1:0][NUM_CHANNELS-1:0] lane_port;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_bottom;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_middle;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_top;
+  logic          [    NUM_LANES-1:0]                   lane_active;
+  logic          [    NUM_LANES-1:0]                   lane_first_carry;
+  logic          [    NUM_LANES-1:0][   NUM_BANKS-1:0] lane_first_bank;
+  logic          [    NUM_LANES-1:0][   NUM_BANKS-1:0] lane_second_bank;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_first;
   logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_rotate;
   logic          [    NUM_LANES-1:0][   WORD_BITS-1:0] lane_data;
 
@@ -425,29 +427,29 @@ module bl_rxbuf #(
       .o_bank_rd_en  (data_rd_en),
       .o_bank_rd_addr(data_rd_addr),
       .o_lane_port   (lane_port),
-      .o_lane_from_bottom(lane_from_bottom),
-      .o_lane_from_middle(lane_from_middle),
-      .o_lane_from_top   (lane_from_top),
+      .o_lane_active     (lane_active),
+      .o_lane_first_carry(lane_first_carry),
+      .o_lane_first_bank (lane_first_bank),
+      .o_lane_second_bank(lane_second_bank),
+      .o_lane_from_first (lane_from_first),
       .o_lane_rotate     (lane_rotate),
       .o_end_valid   (end_valid),
       .o_end_port    (end_port),
       .o_end_slot    (end_slot)
   );
 
-  // lane l reads words from banks 2l to 2l+2, and lane 3 from banks 6 and 0
+  // lanes
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
-    localparam int unsigned MIDDLE = (2 * l + 1) % NUM_BANKS;
-    localparam int unsigned TOP = (2 * l + 2) % NUM_BANKS;
-
     bl_rxbuf_lane u_lane (
-        .i_from_bottom(lane_from_bottom[l]),
-        .i_from_middle(lane_from_middle[l]),
-        .i_from_top   (lane_from_top[l]),
+        .i_clk        (i_clk),
+        .i_active     (lane_active[l]),
+        .i_first_carry(lane_first_carry[l]),
+        .i_first_bank (lane_first_bank[l]),
+        .i_second_bank(lane_second_bank[l]),
+        .i_from_first (lane_from_first[l]),
         .i_rotate     (lane_rotate[l]),
-        .i_bottom(data_rd_data[2*l]),
-        .i_middle(data_rd_data[MIDDLE]),
-        .i_top   ((l < NUM_LANES - 1) ? data_rd_data[TOP] : '0),
-        .o_data  (lane_data[l])
+        .i_bank_data  (data_rd_data),
+        .o_data       (lane_data[l])
     );
   end
 

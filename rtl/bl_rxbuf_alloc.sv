@@ -4,7 +4,8 @@ module bl_rxbuf_alloc #(
     localparam int unsigned NUM_BANKS  = bl_pkg::RXBUF_DATA_BANKS,
     localparam int unsigned NUM_LANES  = bl_pkg::EGRESS_LANES,
     localparam int unsigned SLOT_WIDTH = $clog2(RX_SLOTS),
-    localparam int unsigned WORD_WIDTH = $clog2(NUM_BANKS)
+    localparam int unsigned WORD_WIDTH = $clog2(NUM_BANKS),
+    localparam int unsigned WORD_BYTES = bl_pkg::AXIS_KEEP_WIDTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -22,11 +23,13 @@ module bl_rxbuf_alloc #(
     output logic [NUM_BANKS-1:0]                 o_bank_rd_en,
     output logic [NUM_BANKS-1:0][SLOT_WIDTH-1:0] o_bank_rd_addr,
 
-    output logic [NUM_LANES-1:0][      NUM_PORTS-1:0] o_lane_port,
-    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_from_bottom,
-    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_from_middle,
-    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_from_top,
-    output logic [NUM_LANES-1:0][bl_pkg::AXIS_KEEP_WIDTH-1:0] o_lane_rotate,
+    output logic [NUM_LANES-1:0][ NUM_PORTS-1:0] o_lane_port,
+    output logic [NUM_LANES-1:0]                 o_lane_active,
+    output logic [NUM_LANES-1:0]                 o_lane_first_carry,
+    output logic [NUM_LANES-1:0][ NUM_BANKS-1:0] o_lane_first_bank,
+    output logic [NUM_LANES-1:0][ NUM_BANKS-1:0] o_lane_second_bank,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_first,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_rotate,
 
     output logic                  o_end_valid,
     output logic [NUM_PORTS-1:0]  o_end_port,
@@ -37,25 +40,47 @@ module bl_rxbuf_alloc #(
 
   localparam int unsigned PORT_WIDTH = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam int unsigned LANE_WIDTH = $clog2(NUM_LANES);
+  localparam logic [WORD_WIDTH-1:0] LAST_WORD = WORD_WIDTH'(NUM_BANKS - 1);
 
-  logic [PORT_WIDTH-1:0]                 port_rot_r;
-  logic [LANE_WIDTH-1:0]                 lane_rot_r;
+  // request of one port as seen by a lane
+  typedef struct packed {
+    logic valid;
+    logic [WORD_WIDTH-1:0] word;
+    logic two;
+    logic is_end;
+    logic [SLOT_WIDTH-1:0] slot;
+    logic [2:0] shift;
+  } request_t;
 
-  // lane candidates
-  logic [ NUM_LANES-1:0][ NUM_PORTS-1:0] lane_req;
-  logic [ NUM_LANES-1:0][ NUM_PORTS-1:0] pick;
-  logic [ NUM_LANES-1:0]                 cand;
-  logic [ NUM_LANES-1:0]                 high;
-  logic [ NUM_LANES-1:0]                 two;
-  logic [ NUM_LANES-1:0]                 is_end;
-  logic [ NUM_LANES-1:0][SLOT_WIDTH-1:0] slot;
-  logic [ NUM_LANES-1:0][           2:0] shift;
-  logic [ NUM_LANES-1:0]                 bottom;
-  logic [ NUM_LANES-1:0]                 top;
-  logic [ NUM_LANES-1:0]                 granted;
-  logic [ NUM_PORTS-1:0]                 from_rot;
+  logic     [PORT_WIDTH-1:0]                port_rot_r;
+  logic     [LANE_WIDTH-1:0]                lane_rot_r;
 
-  // first set bit of a vector
+  // bindings
+  logic     [ NUM_LANES-1:0]                bound_r;
+  logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] bound_port_r;
+  logic     [ NUM_LANES-1:0]                bound_nxt;
+  logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] bound_port_nxt;
+  logic     [ NUM_PORTS-1:0]                bound_ports;
+  request_t [ NUM_LANES-1:0]                held;
+  logic     [ NUM_LANES-1:0][NUM_BANKS-1:0] held_needs;
+  logic     [ NUM_LANES-1:0]                held_grant;
+  logic     [ NUM_LANES-1:0]                lane_free;
+
+  // new binding, at most one per cycle
+  logic     [ NUM_PORTS-1:0]                new_pick;
+  request_t                                 fresh;
+  logic     [ NUM_BANKS-1:0]                fresh_needs;
+  logic     [ NUM_LANES-1:0]                fresh_lane;
+  logic                                     fresh_grant;
+
+  // lanes in this cycle
+  logic     [ NUM_LANES-1:0]                lane_grant;
+  logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] lane_port;
+  request_t [ NUM_LANES-1:0]                lane_request;
+  logic     [ NUM_LANES-1:0]                lane_carry;
+  logic     [ NUM_LANES-1:0][NUM_BANKS-1:0] lane_needs;
+  logic     [ NUM_LANES-1:0]                lane_end;
+
   function automatic logic [NUM_PORTS-1:0] first_one(input logic [NUM_PORTS-1:0] vector);
     logic seen;
     seen = 1'b0;
@@ -65,17 +90,32 @@ module bl_rxbuf_alloc #(
     end
   endfunction
 
-  // round-robin pick starting at the rotating pointer
-  function automatic logic [NUM_PORTS-1:0] rr_pick(input logic [NUM_PORTS-1:0] req,
-                                                   input logic [NUM_PORTS-1:0] upper_mask);
-    logic [NUM_PORTS-1:0] upper;
-    upper = req & upper_mask;
-    return (upper != '0) ? first_one(upper) : first_one(req);
+  function automatic request_t request_of(input logic [NUM_PORTS-1:0] port);
+    request_t request;
+    request = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port[p]) begin
+        request.valid  = request.valid | i_req[p];
+        request.word   = request.word | i_word[p];
+        request.two    = request.two | i_two[p];
+        request.is_end = request.is_end | i_end[p];
+        request.slot   = request.slot | i_slot[p];
+        request.shift  = request.shift | i_shift[p];
+      end
+    end
+    return request;
   endfunction
 
-  // start words served by a lane: 2l and 2l+1, and word 6 alone on lane 3
-  function automatic logic lane_serves(input int unsigned lane, input logic [WORD_WIDTH-1:0] word);
-    return 32'(word) >> 1 == lane;
+  function automatic logic [NUM_BANKS-1:0] bank_of(input logic [WORD_WIDTH-1:0] word);
+    logic [NUM_BANKS-1:0] bank;
+    bank = '0;
+    bank[word] = 1'b1;
+    return bank;
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] second_of(input logic [WORD_WIDTH-1:0] word,
+                                                      input logic two);
+    return two ? bank_of((word == LAST_WORD) ? '0 : word + 1'b1) : '0;
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -88,100 +128,122 @@ module bl_rxbuf_alloc #(
     end
   end
 
+  // A bound lane serves its port for the rest of a segment and keeps the
+  // second word of each beat, which is the first word of the next beat. A
+  // continuing beat then reads one bank: its second word, or its only word
+  // when the shift is zero.
   always_comb begin
+    bound_ports = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      held[l] = request_of(bound_port_r[l]);
+      held[l].valid = held[l].valid && bound_r[l] && !i_flush;
+      held_needs[l] = second_of(held[l].word, held[l].two) | ((held[l].shift == '0) ? bank_of(held[l].word) : '0);
+      lane_free[l] = !held[l].valid;
+      bound_ports = bound_ports | (bound_r[l] ? bound_port_r[l] : '0);
+    end
+  end
+
+  // the next port to bind, round robin over requesting ports without a lane
+  always_comb begin
+    logic [NUM_PORTS-1:0] waiting;
+    logic [NUM_PORTS-1:0] upper;
+    waiting = i_req & ~bound_ports & {NUM_PORTS{!i_flush}};
     for (int p = 0; p < NUM_PORTS; p++) begin
-      from_rot[p] = 32'(port_rot_r) <= p;
+      upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
-  end
-
-  // one candidate port per lane
-  always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        lane_req[l][p] = i_req[p] && lane_serves(l, i_word[p]) && !i_flush;
-      end
-      pick[l] = rr_pick(lane_req[l], from_rot);
-      cand[l] = |lane_req[l];
-      high[l] = 1'b0;
-      two[l] = 1'b0;
-      is_end[l] = 1'b0;
-      slot[l] = '0;
-      shift[l] = '0;
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        if (pick[l][p]) begin
-          high[l]  = high[l] | i_word[p][0];
-          two[l]   = two[l] | i_two[p];
-          is_end[l] = is_end[l] | i_end[p];
-          slot[l]  = slot[l] | i_slot[p];
-          shift[l] = shift[l] | i_shift[p];
-        end
+    new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
+    fresh = request_of(new_pick);
+    fresh_needs = bank_of(fresh.word) | second_of(fresh.word, fresh.two);
+    fresh_lane = '0;
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      if (lane_free[l]) begin
+        fresh_lane = '0;
+        fresh_lane[l] = 1'b1;
       end
     end
   end
 
-  // Lane l shares bank 2l with lane l-1 and bank 2l+2 with lane l+1 (bank 0
-  // for lane 3). A lane takes its bottom bank when it starts at word 2l, and
-  // its top bank when it starts at 2l+1, or at word 6, and needs a second word.
+  // Bound lanes go first, in an order that rotates every cycle, then the new
+  // binding. At most one granted beat ends a segment, so one slot is released
+  // per cycle.
   always_comb begin
-    for (int l = 0; l < NUM_LANES; l++) begin
-      bottom[l] = !high[l];
-      top[l] = (high[l] || l == NUM_LANES - 1) && two[l];
-    end
-  end
-
-  // lanes granted in rotating order
-  // At most one granted beat ends a segment, so one slot is released per cycle.
-  always_comb begin
+    logic [NUM_BANKS-1:0] used;
     logic end_used;
     logic [LANE_WIDTH-1:0] lane;
-    logic [LANE_WIDTH-1:0] prev;
-    logic [LANE_WIDTH-1:0] next;
-    granted  = '0;
+    used = '0;
     end_used = 1'b0;
+    held_grant = '0;
     for (int i = 0; i < NUM_LANES; i++) begin
       lane = lane_rot_r + LANE_WIDTH'(i);
-      prev = lane - 1'b1;
-      next = lane + 1'b1;
-      if (cand[lane] && !(is_end[lane] && (end_used || i_end_block))
-          && !(granted[prev] && top[prev] && bottom[lane])
-          && !(granted[next] && top[lane] && bottom[next])) begin
-        granted[lane] = 1'b1;
-        end_used = end_used | is_end[lane];
+      if (held[lane].valid && (held_needs[lane] & used) == '0
+          && !(held[lane].is_end && (end_used || i_end_block))) begin
+        held_grant[lane] = 1'b1;
+        used = used | held_needs[lane];
+        end_used = end_used | held[lane].is_end;
       end
     end
+    fresh_grant = (new_pick != '0) && (lane_free != '0) && (fresh_needs & used) == '0
+        && !(fresh.is_end && (end_used || i_end_block));
   end
 
   always_comb begin
     o_grant = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_grant = o_grant | (pick[l] & {NUM_PORTS{granted[l]}});
+      lane_grant[l] = held_grant[l] || (fresh_grant && fresh_lane[l]);
+      lane_port[l] = held_grant[l] ? bound_port_r[l] : (fresh_grant && fresh_lane[l]) ? new_pick : '0;
+      lane_request[l] = held_grant[l] ? held[l] : fresh;
+      lane_carry[l] = held_grant[l] && held[l].shift != '0;
+      lane_needs[l] = held_grant[l] ? held_needs[l] : fresh_needs;
+      lane_end[l] = lane_grant[l] && lane_request[l].is_end;
+      o_grant = o_grant | lane_port[l];
+    end
+  end
+
+  // binding state
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      bound_nxt[l] = held[l].valid && !(held_grant[l] && held[l].is_end);
+      bound_port_nxt[l] = bound_port_r[l];
+      if (fresh_grant && fresh_lane[l]) begin
+        bound_nxt[l] = !fresh.is_end;
+        bound_port_nxt[l] = new_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bound_port_r <= bound_port_nxt;
+    if (!i_rst_n || i_flush) begin
+      bound_r <= '0;
+    end else begin
+      bound_r <= bound_nxt;
     end
   end
 
   // bank reads
   always_comb begin
+    o_bank_rd_en   = '0;
+    o_bank_rd_addr = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      int unsigned prev;
-      prev = (l + NUM_LANES - 1) % NUM_LANES;
-      if (l < NUM_LANES - 1) begin
-        o_bank_rd_en[2*l+1] = granted[l] && (high[l] || two[l]);
-        o_bank_rd_addr[2*l+1] = slot[l];
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (lane_grant[l] && lane_needs[l][b]) begin
+          o_bank_rd_en[b]   = 1'b1;
+          o_bank_rd_addr[b] = o_bank_rd_addr[b] | lane_request[l].slot;
+        end
       end
-      o_bank_rd_en[2*l] = (granted[l] && bottom[l]) || (granted[prev] && top[prev]);
-      o_bank_rd_addr[2*l] = (granted[prev] && top[prev]) ? slot[prev] : slot[l];
     end
   end
 
   // end of segment
   always_comb begin
     o_end_valid = 1'b0;
-    o_end_port = '0;
-    o_end_slot = '0;
+    o_end_port  = '0;
+    o_end_slot  = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (granted[l] && is_end[l]) begin
+      if (lane_end[l]) begin
         o_end_valid = 1'b1;
-        o_end_port  = o_end_port | pick[l];
-        o_end_slot  = o_end_slot | slot[l];
+        o_end_port  = o_end_port | lane_port[l];
+        o_end_slot  = o_end_slot | lane_request[l].slot;
       end
     end
   end
@@ -189,19 +251,20 @@ module bl_rxbuf_alloc #(
   // lane selects for the read data, decoded here so the lanes get them from flops
   always_ff @(posedge i_clk) begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      for (int k = 0; k < AXIS_KEEP_WIDTH; k++) begin
-        o_lane_from_bottom[l][k] <= !high[l] && 3'(k) >= shift[l];
-        o_lane_from_middle[l][k] <= high[l] ? 3'(k) >= shift[l] : 3'(k) < shift[l];
-        o_lane_from_top[l][k] <= high[l] && 3'(k) < shift[l];
-        o_lane_rotate[l][k] <= shift[l] == 3'(k);
+      o_lane_first_carry[l] <= lane_carry[l];
+      o_lane_first_bank[l]  <= lane_carry[l] ? '0 : bank_of(lane_request[l].word);
+      o_lane_second_bank[l] <= second_of(lane_request[l].word, lane_request[l].two);
+      for (int k = 0; k < WORD_BYTES; k++) begin
+        o_lane_from_first[l][k] <= 3'(k) >= lane_request[l].shift;
+        o_lane_rotate[l][k] <= lane_request[l].shift == 3'(k);
       end
     end
     if (!i_rst_n) begin
-      o_lane_port <= '0;
+      o_lane_port   <= '0;
+      o_lane_active <= '0;
     end else begin
-      for (int l = 0; l < NUM_LANES; l++) begin
-        o_lane_port[l] <= granted[l] ? pick[l] : '0;
-      end
+      o_lane_port   <= lane_port;
+      o_lane_active <= lane_grant;
     end
   end
 
@@ -210,16 +273,28 @@ module bl_rxbuf_alloc #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
 
   a_one_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(granted & is_end));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_end));
 
-  for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane_check
-    a_pick_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(pick[l]));
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_pick));
 
-    a_shared_bank :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n)
-      !(granted[l] && top[l] && granted[(l+1)%NUM_LANES] && bottom[(l+1)%NUM_LANES]))
-    else $error("bl_rxbuf_alloc: bank %0d given to two lanes", (2 * l + 2) % NUM_BANKS);
+  // a port is bound to at most one lane, and a granted port gets one lane
+  a_bound_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      bound_ports
+  ) == $countones(
+      bound_r
+  ));
+
+  for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
+    logic [NUM_LANES-1:0] readers;
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_reader
+      assign readers[l] = lane_grant[l] && lane_needs[l][b];
+    end
+
+    a_bank_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(readers))
+    else $error("bl_rxbuf_alloc: bank %0d given to two lanes", b);
   end
 `endif
 
