@@ -347,8 +347,8 @@ Area
      - 16,599
    * - held flit, unrotated pieces
      - 1,785
-     - 8,390
-     - 8,514
+     - 8,400
+     - 8,592
 
 The ASAP7 figures come from the reference flow's synthesis step run on this
 unit alone, with the project's library settings and without ``ABC_AREA``.
