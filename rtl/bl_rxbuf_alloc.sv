@@ -65,6 +65,9 @@ module bl_rxbuf_alloc #(
   logic     [ NUM_LANES-1:0][NUM_BANKS-1:0] held_needs;
   logic     [ NUM_LANES-1:0]                held_grant;
   logic     [ NUM_LANES-1:0]                lane_free;
+  logic     [ NUM_BANKS-1:0]                held_used;
+  logic                                     held_end;
+  logic     [ NUM_PORTS-1:0]                fits;
 
   // new binding, at most one per cycle
   logic     [ NUM_PORTS-1:0]                new_pick;
@@ -143,11 +146,39 @@ module bl_rxbuf_alloc #(
     end
   end
 
+  // Bound lanes go first, in an order that rotates every cycle. At most one
+  // granted beat ends a segment, so one slot is released per cycle.
+  always_comb begin
+    logic [LANE_WIDTH-1:0] lane;
+    held_used = '0;
+    held_end = i_end_block;
+    held_grant = '0;
+    for (int i = 0; i < NUM_LANES; i++) begin
+      lane = lane_rot_r + LANE_WIDTH'(i);
+      if (held[lane].valid && (held_needs[lane] & held_used) == '0
+          && !(held[lane].is_end && held_end)) begin
+        held_grant[lane] = 1'b1;
+        held_used = held_used | held_needs[lane];
+        held_end = held_end | held[lane].is_end;
+      end
+    end
+  end
+
+  // The new binding goes to a waiting port whose banks are still free, round
+  // robin. Checking the fit per port rather than after the pick keeps a lane
+  // from idling behind a port that collides.
+  always_comb begin
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      fits[p] = !held_used[i_word[p]] && !(i_two[p] && held_used[(i_word[p] == LAST_WORD) ? '0 : i_word[p] + 1'b1])
+          && !(i_end[p] && held_end);
+    end
+  end
+
   // the next port to bind, round robin over requesting ports without a lane
   always_comb begin
     logic [NUM_PORTS-1:0] waiting;
     logic [NUM_PORTS-1:0] upper;
-    waiting = i_req & ~bound_ports & {NUM_PORTS{!i_flush}};
+    waiting = i_req & ~bound_ports & fits & {NUM_PORTS{!i_flush}};
     for (int p = 0; p < NUM_PORTS; p++) begin
       upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
@@ -163,28 +194,7 @@ module bl_rxbuf_alloc #(
     end
   end
 
-  // Bound lanes go first, in an order that rotates every cycle, then the new
-  // binding. At most one granted beat ends a segment, so one slot is released
-  // per cycle.
-  always_comb begin
-    logic [NUM_BANKS-1:0] used;
-    logic end_used;
-    logic [LANE_WIDTH-1:0] lane;
-    used = '0;
-    end_used = 1'b0;
-    held_grant = '0;
-    for (int i = 0; i < NUM_LANES; i++) begin
-      lane = lane_rot_r + LANE_WIDTH'(i);
-      if (held[lane].valid && (held_needs[lane] & used) == '0
-          && !(held[lane].is_end && (end_used || i_end_block))) begin
-        held_grant[lane] = 1'b1;
-        used = used | held_needs[lane];
-        end_used = end_used | held[lane].is_end;
-      end
-    end
-    fresh_grant = (new_pick != '0) && (lane_free != '0) && (fresh_needs & used) == '0
-        && !(fresh.is_end && (end_used || i_end_block));
-  end
+  assign fresh_grant = (new_pick != '0) && (lane_free != '0);
 
   always_comb begin
     o_grant = '0;

@@ -144,10 +144,11 @@ module bl_rxbuf_port #(
   assign o_head = head_r;
   assign o_head_linked = !single;
 
-  // A fetch is issued while the last beat is requested, so the next segment
-  // can load in the cycle that beat lands. It is dropped if the beat does not.
+  // A fetch is issued in the cycle the last beat is granted, so the next
+  // segment can load in the cycle that beat lands, or failing that while the
+  // beat lands. It is discarded if the beat does not land.
   assign o_fetch_req = list_valid_r && !fetch_r && !i_flush
-      && (!cur_valid_r || (o_req && o_req_end));
+      && (!cur_valid_r || (i_grant && o_req_end) || (inflight && land_end && !kill_r));
 
   assign head_load = commit || (append && !list_valid_r);
 
