@@ -251,8 +251,8 @@ INIT and TIME
 
 A good INIT flit pulses ``o_init_valid``. ``o_init_msg`` is mapped field by
 field from the INIT byte layout, because ``init_msg_t`` and ``limits_t`` are
-packed with a different bit order. Its credit vector is the one loaded into
-``o_peer_credit``.
+packed with a different bit order. The credit vector of the INIT flit
+reaches the other units only through ``o_peer_credit``.
 
 A good TIME flit pulses ``o_time_valid``. ``o_time_msg`` holds the frame
 time (bytes 0 to 7), the transmit stamp (8 to 15), the measurement (16 to

@@ -377,7 +377,6 @@ module bl_flit_rx #(
     o_init_msg.limits.pool_cap = flit_r[88+:8];
     o_init_msg.limits.tunnel_req_depth = flit_r[96+:4];
     o_init_msg.limits.tunnel_rsp_depth = flit_r[100+:4];
-    o_init_msg.credit = peer_credit;
   end
   assign o_init_valid = init_valid_r;
 

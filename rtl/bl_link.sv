@@ -403,9 +403,6 @@ module bl_link #(
   assign o_retrain = retrain_r;
   assign o_peer_reset = peer_reset_r;
 
-  logic unused_credit;
-  assign unused_credit = ^i_init_msg.credit;
-
 `ifndef SYNTHESIS
   logic past_valid_r;
 

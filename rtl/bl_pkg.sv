@@ -143,7 +143,6 @@ package bl_pkg;
 
   // INIT payload fields
   typedef struct packed {
-    credit_vec_t credit;
     limits_t limits;
     logic [WIRE_SEQ_WIDTH-1:0] expected_seq;
     logic active;
