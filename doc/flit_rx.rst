@@ -348,13 +348,15 @@ Area
    * - held flit, unrotated pieces
      - 1,785
      - 8,400
-     - 8,592
+     - 8,320
 
 The ASAP7 figures come from the reference flow's synthesis step run on this
 unit alone, with the project's library settings and without ``ABC_AREA``.
 The CRC takes about 2,100 of the ASAP7 cells and the 1,785 flip-flops one
-cell each. About 600 are buffers that separate output ports driven by one
-net (``o_peer_credit`` and the credit field of ``o_init_msg``, the INIT and
-TIME fields, the two header outputs), which a flat synthesis does not need.
-The header and tunnel window is the largest remaining block of logic. The
-unit stays about twice its budget of 4,200 cells.
+cell each. About 300 are buffers that separate output ports driven by one
+net (the INIT and TIME fields, the two header outputs), which a flat
+synthesis does not need. Tunnel extraction (the 12 window bytes past the
+header, the select of the first item's bytes, the clearing mask and the
+output register) costs about 1,400 cells, and the header part of the window
+most of the remaining logic. The unit stays about twice its budget of 4,200
+cells.
