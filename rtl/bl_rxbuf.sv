@@ -129,11 +129,13 @@ module bl_rxbuf #(
   // lanes
   logic          [    NUM_LANES-1:0][NUM_CHANNELS-1:0] lane_port;
   logic          [    NUM_LANES-1:0]                   lane_active;
-  logic          [    NUM_LANES-1:0]                   lane_first_carry;
-  logic          [    NUM_LANES-1:0][   NUM_BANKS-1:0] lane_first_bank;
   logic          [    NUM_LANES-1:0][   NUM_BANKS-1:0] lane_second_bank;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_first;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_rotate;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_fresh;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_carry;
+  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_second;
+  logic          [    NUM_LANES-1:0][             5:0] lane_stage;
+  logic          [    NUM_BANKS-1:0]                   fresh_bank;
+  logic          [    WORD_BITS-1:0]                   fresh_data;
   logic          [    NUM_LANES-1:0][   WORD_BITS-1:0] lane_data;
 
   // release and credit return
@@ -428,28 +430,37 @@ module bl_rxbuf #(
       .o_bank_rd_addr(data_rd_addr),
       .o_lane_port   (lane_port),
       .o_lane_active     (lane_active),
-      .o_lane_first_carry(lane_first_carry),
-      .o_lane_first_bank (lane_first_bank),
       .o_lane_second_bank(lane_second_bank),
-      .o_lane_from_first (lane_from_first),
-      .o_lane_rotate     (lane_rotate),
+      .o_lane_from_fresh (lane_from_fresh),
+      .o_lane_from_carry (lane_from_carry),
+      .o_lane_from_second(lane_from_second),
+      .o_lane_stage      (lane_stage),
+      .o_fresh_bank      (fresh_bank),
       .o_end_valid   (end_valid),
       .o_end_port    (end_port),
       .o_end_slot    (end_slot)
   );
 
-  // lanes
+  // lanes, with the first word of a new binding read once for all of them
+  always_comb begin
+    fresh_data = '0;
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      fresh_data = fresh_data | (data_rd_data[b] & {WORD_BITS{fresh_bank[b]}});
+    end
+  end
+
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     bl_rxbuf_lane u_lane (
-        .i_clk        (i_clk),
-        .i_active     (lane_active[l]),
-        .i_first_carry(lane_first_carry[l]),
-        .i_first_bank (lane_first_bank[l]),
-        .i_second_bank(lane_second_bank[l]),
-        .i_from_first (lane_from_first[l]),
-        .i_rotate     (lane_rotate[l]),
-        .i_bank_data  (data_rd_data),
-        .o_data       (lane_data[l])
+        .i_clk         (i_clk),
+        .i_active      (lane_active[l]),
+        .i_second_bank (lane_second_bank[l]),
+        .i_from_fresh  (lane_from_fresh[l]),
+        .i_from_carry  (lane_from_carry[l]),
+        .i_from_second (lane_from_second[l]),
+        .i_stage       (lane_stage[l]),
+        .i_fresh_data  (fresh_data),
+        .i_bank_data   (data_rd_data),
+        .o_data        (lane_data[l])
     );
   end
 

@@ -25,11 +25,12 @@ module bl_rxbuf_alloc #(
 
     output logic [NUM_LANES-1:0][ NUM_PORTS-1:0] o_lane_port,
     output logic [NUM_LANES-1:0]                 o_lane_active,
-    output logic [NUM_LANES-1:0]                 o_lane_first_carry,
-    output logic [NUM_LANES-1:0][ NUM_BANKS-1:0] o_lane_first_bank,
     output logic [NUM_LANES-1:0][ NUM_BANKS-1:0] o_lane_second_bank,
-    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_first,
-    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_rotate,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_fresh,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_carry,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_second,
+    output logic [NUM_LANES-1:0][           5:0] o_lane_stage,
+    output logic [NUM_BANKS-1:0]                 o_fresh_bank,
 
     output logic                  o_end_valid,
     output logic [NUM_PORTS-1:0]  o_end_port,
@@ -80,7 +81,6 @@ module bl_rxbuf_alloc #(
   logic     [ NUM_LANES-1:0]                lane_grant;
   logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] lane_port;
   request_t [ NUM_LANES-1:0]                lane_request;
-  logic     [ NUM_LANES-1:0]                lane_carry;
   logic     [ NUM_LANES-1:0][NUM_BANKS-1:0] lane_needs;
   logic     [ NUM_LANES-1:0]                lane_end;
 
@@ -202,7 +202,6 @@ module bl_rxbuf_alloc #(
       lane_grant[l] = held_grant[l] || (fresh_grant && fresh_lane[l]);
       lane_port[l] = held_grant[l] ? bound_port_r[l] : (fresh_grant && fresh_lane[l]) ? new_pick : '0;
       lane_request[l] = held_grant[l] ? held[l] : fresh;
-      lane_carry[l] = held_grant[l] && held[l].shift != '0;
       lane_needs[l] = held_grant[l] ? held_needs[l] : fresh_needs;
       lane_end[l] = lane_grant[l] && lane_request[l].is_end;
       o_grant = o_grant | lane_port[l];
@@ -258,16 +257,28 @@ module bl_rxbuf_alloc #(
     end
   end
 
-  // lane selects for the read data, decoded here so the lanes get them from flops
+  // Lane selects for the read data, decoded here so the lanes get them from
+  // flops. A beat with shift zero is its first word alone, read through the
+  // second-word path. Only the new binding reads a first word from a bank,
+  // so the lanes share one first-word path.
   always_ff @(posedge i_clk) begin
+    o_fresh_bank <= (fresh.shift != '0) ? bank_of(fresh.word) : '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      o_lane_first_carry[l] <= lane_carry[l];
-      o_lane_first_bank[l]  <= lane_carry[l] ? '0 : bank_of(lane_request[l].word);
-      o_lane_second_bank[l] <= second_of(lane_request[l].word, lane_request[l].two);
-      for (int k = 0; k < WORD_BYTES; k++) begin
-        o_lane_from_first[l][k] <= 3'(k) >= lane_request[l].shift;
-        o_lane_rotate[l][k] <= lane_request[l].shift == 3'(k);
+      logic [2:0] shift;
+      logic fresh_lane_beat;
+      shift = lane_request[l].shift;
+      fresh_lane_beat = !held_grant[l];
+      if (shift == '0) begin
+        o_lane_second_bank[l] <= bank_of(lane_request[l].word);
+      end else begin
+        o_lane_second_bank[l] <= second_of(lane_request[l].word, lane_request[l].two);
       end
+      for (int k = 0; k < WORD_BYTES; k++) begin
+        o_lane_from_fresh[l][k] <= fresh_lane_beat && shift != '0 && 3'(k) >= shift;
+        o_lane_from_carry[l][k] <= !fresh_lane_beat && shift != '0 && 3'(k) >= shift;
+        o_lane_from_second[l][k] <= shift == '0 || 3'(k) < shift;
+      end
+      o_lane_stage[l] <= {shift[2], !shift[2], shift[1], !shift[1], shift[0], !shift[0]};
     end
     if (!i_rst_n) begin
       o_lane_port   <= '0;
