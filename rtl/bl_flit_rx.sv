@@ -229,8 +229,8 @@ module bl_flit_rx #(
     end
   end
 
-  // credit counts, one gated group per class; the three sources are selected
-  // one-hot, and a flush or reset selects none of them and loads zero
+  // credit counts, one gated group per class, with the three sources selected
+  // one-hot so that a flush or reset, which selects none, loads zero
   assign credit_take = good && !i_flush && i_rst_n;
   assign vector_ack = credit_take && is_ack;
   assign vector_init = credit_take && is_init;

@@ -188,8 +188,8 @@ module bl_flit_rx_unpack #(
   assign item_fits = item_stop <= FLIT_END;
   assign item_room = item_stop <= LAST_HDR;
 
-  // bounds of the piece in the flit; a header at offset 53 leaves an empty
-  // first piece, reported at offset 0 where its data continues
+  // a header at offset 53 leaves an empty first piece, reported at offset 0
+  // where its data continues
   always_comb begin
     piece_start = offset_t'(item_start);
     piece_stop = item_fits ? offset_t'(item_stop) : offset_t'(FLIT_END);
