@@ -331,8 +331,8 @@ piece data and ``o_piece_offset``, compares it with the granted one, and
 checks the TIME fields against what was sent, with every assertion above on.
 The transmitter document lists the phases.
 
-Area
-----
+Area and timing
+---------------
 
 .. list-table:: Cell counts of ``bl_flit_rx``, full size
    :header-rows: 1
@@ -360,3 +360,9 @@ header, the select of the first item's bytes, the clearing mask and the
 output register) costs about 1,400 cells, and the header part of the window
 most of the remaining logic. The unit stays about twice its budget of 4,200
 cells.
+
+OpenSTA on the same netlist, with the project's constraints, the slow corner
+and no placement, gives a worst register-to-register arrival of 0.95 ns (the
+walk position through the window to the tunnel data register) against the
+2.5 ns period, and 0.37 ns from the piece registers to ``o_piece_mask``.
+``make synth`` and layout have not been run on this version.
