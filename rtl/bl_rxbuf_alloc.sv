@@ -40,7 +40,6 @@ module bl_rxbuf_alloc #(
   import bl_pkg::*;
 
   localparam int unsigned PORT_WIDTH = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int unsigned LANE_WIDTH = $clog2(NUM_LANES);
   localparam logic [WORD_WIDTH-1:0] LAST_WORD = WORD_WIDTH'(NUM_BANKS - 1);
 
   // request of one port as seen by a lane
@@ -54,13 +53,14 @@ module bl_rxbuf_alloc #(
   } request_t;
 
   logic     [PORT_WIDTH-1:0]                port_rot_r;
-  logic     [LANE_WIDTH-1:0]                lane_rot_r;
 
   // bindings
   logic     [ NUM_LANES-1:0]                bound_r;
   logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] bound_port_r;
   logic     [ NUM_LANES-1:0]                bound_nxt;
   logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] bound_port_nxt;
+  logic     [ NUM_LANES-1:0][SLOT_WIDTH-1:0] bound_slot_r;
+  logic     [ NUM_LANES-1:0][          2:0] bound_shift_r;
   logic     [ NUM_PORTS-1:0]                bound_ports;
   request_t [ NUM_LANES-1:0]                held;
   logic     [ NUM_LANES-1:0][NUM_BANKS-1:0] held_needs;
@@ -93,7 +93,8 @@ module bl_rxbuf_alloc #(
     end
   endfunction
 
-  function automatic request_t request_of(input logic [NUM_PORTS-1:0] port);
+  // the slot and shift of a bound port are taken from the lane's own copy
+  function automatic request_t request_of(input logic [NUM_PORTS-1:0] port, input logic full);
     request_t request;
     request = '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -102,8 +103,10 @@ module bl_rxbuf_alloc #(
         request.word   = request.word | i_word[p];
         request.two    = request.two | i_two[p];
         request.is_end = request.is_end | i_end[p];
-        request.slot   = request.slot | i_slot[p];
-        request.shift  = request.shift | i_shift[p];
+        if (full) begin
+          request.slot  = request.slot | i_slot[p];
+          request.shift = request.shift | i_shift[p];
+        end
       end
     end
     return request;
@@ -124,10 +127,8 @@ module bl_rxbuf_alloc #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_rot_r <= '0;
-      lane_rot_r <= '0;
     end else begin
       port_rot_r <= (32'(port_rot_r) == NUM_PORTS - 1) ? '0 : port_rot_r + 1'b1;
-      lane_rot_r <= lane_rot_r + 1'b1;
     end
   end
 
@@ -138,28 +139,29 @@ module bl_rxbuf_alloc #(
   always_comb begin
     bound_ports = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      held[l] = request_of(bound_port_r[l]);
+      held[l] = request_of(bound_port_r[l], 1'b0);
       held[l].valid = held[l].valid && bound_r[l] && !i_flush;
+      held[l].slot = bound_slot_r[l];
+      held[l].shift = bound_shift_r[l];
       held_needs[l] = second_of(held[l].word, held[l].two) | ((held[l].shift == '0) ? bank_of(held[l].word) : '0);
       lane_free[l] = !held[l].valid;
       bound_ports = bound_ports | (bound_r[l] ? bound_port_r[l] : '0);
     end
   end
 
-  // Bound lanes go first, in an order that rotates every cycle. At most one
-  // granted beat ends a segment, so one slot is released per cycle.
+  // Bound lanes go first, lowest lane first. Two bound ports collide only
+  // while they are at the same word, and the one that wins moves on, so a
+  // fixed order cannot starve a lane. At most one granted beat ends a
+  // segment, so one slot is released per cycle.
   always_comb begin
-    logic [LANE_WIDTH-1:0] lane;
     held_used = '0;
     held_end = i_end_block;
     held_grant = '0;
-    for (int i = 0; i < NUM_LANES; i++) begin
-      lane = lane_rot_r + LANE_WIDTH'(i);
-      if (held[lane].valid && (held_needs[lane] & held_used) == '0
-          && !(held[lane].is_end && held_end)) begin
-        held_grant[lane] = 1'b1;
-        held_used = held_used | held_needs[lane];
-        held_end = held_end | held[lane].is_end;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (held[l].valid && (held_needs[l] & held_used) == '0 && !(held[l].is_end && held_end)) begin
+        held_grant[l] = 1'b1;
+        held_used = held_used | held_needs[l];
+        held_end = held_end | held[l].is_end;
       end
     end
   end
@@ -183,7 +185,7 @@ module bl_rxbuf_alloc #(
       upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
     new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
-    fresh = request_of(new_pick);
+    fresh = request_of(new_pick, 1'b1);
     fresh_needs = bank_of(fresh.word) | second_of(fresh.word, fresh.two);
     fresh_lane = '0;
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
@@ -222,6 +224,12 @@ module bl_rxbuf_alloc #(
 
   always_ff @(posedge i_clk) begin
     bound_port_r <= bound_port_nxt;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (fresh_grant && fresh_lane[l]) begin
+        bound_slot_r[l]  <= fresh.slot;
+        bound_shift_r[l] <= fresh.shift;
+      end
+    end
     if (!i_rst_n || i_flush) begin
       bound_r <= '0;
     end else begin
