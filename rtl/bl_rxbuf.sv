@@ -49,111 +49,111 @@ module bl_rxbuf #(
   localparam int unsigned META_BITS = $bits(meta_t);
 
   // piece intake
-  logic                                                piece_live;
-  logic                                                piece_new;
-  logic                                                piece_more;
-  logic          [CHANNEL_WIDTH-1:0]                   piece_channel;
-  logic                                                allowed;
-  logic                                                take;
-  logic                                                drop;
-  logic                                                write_en;
-  slot_t                                               write_slot;
-  logic                                                link;
-  seg_hdr_t                                            link_hdr;
-  logic          [SEG_LEN_WIDTH-1:0]                   link_offset;
-  logic          [CHANNEL_WIDTH-1:0]                   link_channel;
-  logic          [ NUM_CHANNELS-1:0]                   in_packet_nxt;
-  logic          [ NUM_CHANNELS-1:0]                   in_packet_r;
-  logic                                                open_valid_r;
-  logic                                                open_drop_r;
-  slot_t                                               open_slot_r;
-  seg_hdr_t                                            open_hdr_r;
-  logic          [SEG_LEN_WIDTH-1:0]                   open_offset_r;
-  logic                                                ready_valid;
-  slot_t                                               ready_slot;
+  logic                                            piece_live;
+  logic                                            piece_new;
+  logic                                            piece_more;
+  logic     [CHANNEL_WIDTH-1:0]                    piece_channel;
+  logic                                            allowed;
+  logic                                            take;
+  logic                                            drop;
+  logic                                            write_en;
+  slot_t                                           write_slot;
+  logic                                            link;
+  seg_hdr_t                                        link_hdr;
+  logic     [SEG_LEN_WIDTH-1:0]                    link_offset;
+  logic     [CHANNEL_WIDTH-1:0]                    link_channel;
+  logic     [ NUM_CHANNELS-1:0]                    in_packet_nxt;
+  logic     [ NUM_CHANNELS-1:0]                    in_packet_r;
+  logic                                            open_valid_r;
+  logic                                            open_drop_r;
+  slot_t                                           open_slot_r;
+  seg_hdr_t                                        open_hdr_r;
+  logic     [SEG_LEN_WIDTH-1:0]                    open_offset_r;
+  logic                                            ready_valid;
+  slot_t                                           ready_slot;
 
   // banks
-  logic          [    NUM_BANKS-1:0]                   data_wr_en;
-  logic          [    NUM_BANKS-1:0][   WORD_BITS-1:0] data_wr_mask;
-  logic          [    NUM_BANKS-1:0]                   data_rd_en;
-  slot_t         [    NUM_BANKS-1:0]                   data_rd_addr;
-  logic          [    NUM_BANKS-1:0][   WORD_BITS-1:0] data_rd_data;
-  logic                                                meta_rd_en;
-  slot_t                                               meta_rd_addr;
-  logic                                                link_rd_en;
-  logic                                                link_wr_en;
-  slot_t                                               link_wr_addr;
+  logic     [    NUM_BANKS-1:0]                    data_wr_en;
+  logic     [    NUM_BANKS-1:0][    WORD_BITS-1:0] data_wr_mask;
+  logic     [    NUM_BANKS-1:0]                    data_rd_en;
+  slot_t    [    NUM_BANKS-1:0]                    data_rd_addr;
+  logic     [    NUM_BANKS-1:0][    WORD_BITS-1:0] data_rd_data;
+  logic                                            meta_rd_en;
+  slot_t                                           meta_rd_addr;
+  logic                                            link_rd_en;
+  logic                                            link_wr_en;
+  slot_t                                           link_wr_addr;
   // the metadata and link words use only their low bits
   /* verilator lint_off UNUSEDSIGNAL */
-  logic          [    WORD_BITS-1:0]                   meta_rd_data;
-  logic          [    WORD_BITS-1:0]                   link_rd_data;
+  logic     [    WORD_BITS-1:0]                    meta_rd_data;
+  logic     [    WORD_BITS-1:0]                    link_rd_data;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // segment fetch and load bus
-  logic          [ NUM_CHANNELS-1:0]                   fetch_grant;
-  logic          [CHANNEL_WIDTH-1:0]                   fetch_rot_r;
-  logic                                                fetch_valid_r;
-  slot_t                                               fetch_slot_r;
-  meta_t                                               fetched;
+  logic     [ NUM_CHANNELS-1:0]                    fetch_grant;
+  logic     [CHANNEL_WIDTH-1:0]                    fetch_rot_r;
+  logic                                            fetch_valid_r;
+  slot_t                                           fetch_slot_r;
+  meta_t                                           fetched;
   // reserved and channel fields are not needed once the segment is linked
   /* verilator lint_off UNUSEDSIGNAL */
-  seg_hdr_t                                            load_hdr;
+  seg_hdr_t                                        load_hdr;
   /* verilator lint_on UNUSEDSIGNAL */
-  logic          [SEG_LEN_WIDTH-1:0]                   load_offset;
-  slot_t                                               load_slot;
-  logic          [   WORD_WIDTH-1:0]                   load_word;
-  logic          [                2:0]                 load_shift;
-  logic          [SEG_LEN_WIDTH-1:0]                   load_end;
-  logic          [   WORD_WIDTH-1:0]                   load_end_word;
-  logic          [   WORD_BYTES-1:0]                   load_end_keep;
-  logic                                                load_null;
-  logic                                                load_end_two;
+  logic     [SEG_LEN_WIDTH-1:0]                    load_offset;
+  slot_t                                           load_slot;
+  logic     [   WORD_WIDTH-1:0]                    load_word;
+  logic     [              2:0]                    load_shift;
+  logic     [SEG_LEN_WIDTH-1:0]                    load_end;
+  logic     [   WORD_WIDTH-1:0]                    load_end_word;
+  logic     [   WORD_BYTES-1:0]                    load_end_keep;
+  logic                                            load_null;
+  logic                                            load_end_two;
 
   // ports
-  logic          [ NUM_CHANNELS-1:0]                   port_link;
-  logic          [ NUM_CHANNELS-1:0]                   port_link_write;
-  slot_t         [ NUM_CHANNELS-1:0]                   port_tail;
-  logic          [ NUM_CHANNELS-1:0]                   port_fetch_req;
-  slot_t         [ NUM_CHANNELS-1:0]                   port_head;
-  logic          [ NUM_CHANNELS-1:0]                   port_head_linked;
-  logic          [ NUM_CHANNELS-1:0]                   port_req;
-  logic          [ NUM_CHANNELS-1:0][  WORD_WIDTH-1:0] port_word;
-  logic          [ NUM_CHANNELS-1:0]                   port_two;
-  logic          [ NUM_CHANNELS-1:0]                   port_end;
-  slot_t         [ NUM_CHANNELS-1:0]                   port_slot;
-  logic          [ NUM_CHANNELS-1:0][             2:0] port_shift;
-  logic          [ NUM_CHANNELS-1:0]                   port_pool;
-  logic          [ NUM_CHANNELS-1:0]                   port_grant;
-  logic          [ NUM_CHANNELS-1:0]                   port_land;
+  logic     [ NUM_CHANNELS-1:0]                    port_link;
+  logic     [ NUM_CHANNELS-1:0]                    port_link_write;
+  slot_t    [ NUM_CHANNELS-1:0]                    port_tail;
+  logic     [ NUM_CHANNELS-1:0]                    port_fetch_req;
+  slot_t    [ NUM_CHANNELS-1:0]                    port_head;
+  logic     [ NUM_CHANNELS-1:0]                    port_head_linked;
+  logic     [ NUM_CHANNELS-1:0]                    port_req;
+  logic     [ NUM_CHANNELS-1:0][   WORD_WIDTH-1:0] port_word;
+  logic     [ NUM_CHANNELS-1:0]                    port_two;
+  logic     [ NUM_CHANNELS-1:0]                    port_end;
+  slot_t    [ NUM_CHANNELS-1:0]                    port_slot;
+  logic     [ NUM_CHANNELS-1:0][              2:0] port_shift;
+  logic     [ NUM_CHANNELS-1:0]                    port_pool;
+  logic     [ NUM_CHANNELS-1:0]                    port_grant;
+  logic     [ NUM_CHANNELS-1:0]                    port_land;
 
   // lanes
-  logic          [    NUM_LANES-1:0][NUM_CHANNELS-1:0] lane_port;
-  logic          [    NUM_LANES-1:0]                   lane_active;
-  logic          [    NUM_LANES-1:0][   NUM_BANKS-1:0] lane_second_bank;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_fresh;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_carry;
-  logic          [    NUM_LANES-1:0][  WORD_BYTES-1:0] lane_from_second;
-  logic          [    NUM_LANES-1:0][             5:0] lane_stage;
-  logic          [    NUM_BANKS-1:0]                   fresh_bank;
-  logic          [    WORD_BITS-1:0]                   fresh_data;
-  logic          [    NUM_LANES-1:0][   WORD_BITS-1:0] lane_data;
+  logic     [    NUM_LANES-1:0][ NUM_CHANNELS-1:0] lane_port;
+  logic     [    NUM_LANES-1:0]                    lane_active;
+  logic     [    NUM_LANES-1:0][    NUM_BANKS-1:0] lane_second_bank;
+  logic     [    NUM_LANES-1:0][   WORD_BYTES-1:0] lane_from_fresh;
+  logic     [    NUM_LANES-1:0][   WORD_BYTES-1:0] lane_from_carry;
+  logic     [    NUM_LANES-1:0][   WORD_BYTES-1:0] lane_from_second;
+  logic     [    NUM_LANES-1:0][              5:0] lane_stage;
+  logic     [    NUM_BANKS-1:0]                    fresh_bank;
+  logic     [    WORD_BITS-1:0]                    fresh_data;
+  logic     [    NUM_LANES-1:0][    WORD_BITS-1:0] lane_data;
 
   // release and credit return
-  logic                                                end_valid;
-  logic          [ NUM_CHANNELS-1:0]                   end_port;
-  slot_t                                               end_slot;
-  logic                                                end_valid_r;
-  logic          [ NUM_CHANNELS-1:0]                   end_port_r;
-  slot_t                                               end_slot_r;
-  logic                                                release_valid_r;
-  slot_t                                               release_slot_r;
-  logic          [ NUM_CHANNELS-1:0]                   release_port_r;
-  logic                                                release_pool_r;
-  logic          [   DROP_DELAY-1:0]                   drop_valid_r;
-  logic          [   DROP_DELAY-1:0]                   drop_pool_r;
-  logic          [   DROP_DELAY-1:0][CHANNEL_WIDTH-1:0] drop_channel_r;
-  logic          [ NUM_CHANNELS-1:0]                   drop_port;
-  class_t                                              credit_event;
+  logic                                            end_valid;
+  logic     [ NUM_CHANNELS-1:0]                    end_port;
+  slot_t                                           end_slot;
+  logic                                            end_valid_r;
+  logic     [ NUM_CHANNELS-1:0]                    end_port_r;
+  slot_t                                           end_slot_r;
+  logic                                            release_valid_r;
+  slot_t                                           release_slot_r;
+  logic     [ NUM_CHANNELS-1:0]                    release_port_r;
+  logic                                            release_pool_r;
+  logic     [   DROP_DELAY-1:0]                    drop_valid_r;
+  logic     [   DROP_DELAY-1:0]                    drop_pool_r;
+  logic     [   DROP_DELAY-1:0][CHANNEL_WIDTH-1:0] drop_channel_r;
+  logic     [ NUM_CHANNELS-1:0]                    drop_port;
+  class_t                                          credit_event;
 
   // credit class of a channel's segment, one-hot
   function automatic class_t class_of(input logic pool, input logic [NUM_CHANNELS-1:0] channel);
@@ -365,48 +365,48 @@ module bl_rxbuf #(
         .RX_SLOTS (RX_SLOTS),
         .NUM_LANES(NUM_LANES)
     ) u_port (
-        .i_clk        (i_clk),
-        .i_rst_n      (i_rst_n),
-        .i_flush      (i_flush),
-        .i_link       (port_link[p]),
-        .i_bypass_ok  (!fetch_valid_r),
-        .i_link_slot  (write_slot),
-        .o_link_write (port_link_write[p]),
-        .o_tail       (port_tail[p]),
-        .o_fetch_req  (port_fetch_req[p]),
-        .i_fetch      (fetch_grant[p]),
-        .o_head       (port_head[p]),
-        .o_head_linked(port_head_linked[p]),
-        .i_next_slot  (link_rd_data[SLOT_WIDTH-1:0]),
-        .i_load_slot  (load_slot),
-        .i_load_word  (load_word),
+        .i_clk          (i_clk),
+        .i_rst_n        (i_rst_n),
+        .i_flush        (i_flush),
+        .i_link         (port_link[p]),
+        .i_bypass_ok    (!fetch_valid_r),
+        .i_link_slot    (write_slot),
+        .o_link_write   (port_link_write[p]),
+        .o_tail         (port_tail[p]),
+        .o_fetch_req    (port_fetch_req[p]),
+        .i_fetch        (fetch_grant[p]),
+        .o_head         (port_head[p]),
+        .o_head_linked  (port_head_linked[p]),
+        .i_next_slot    (link_rd_data[SLOT_WIDTH-1:0]),
+        .i_load_slot    (load_slot),
+        .i_load_word    (load_word),
         .i_load_end_word(load_end_word),
-        .i_load_shift (load_shift),
+        .i_load_shift   (load_shift),
         .i_load_end_keep(load_end_keep),
-        .i_load_null  (load_null),
-        .i_load_two   (load_shift != '0),
-        .i_load_end_two(load_end_two),
-        .i_load_sop   (load_hdr.sop),
-        .i_load_eop   (load_hdr.eop),
-        .i_load_user  (load_hdr.tuser),
-        .i_load_pool  (load_hdr.pool),
-        .o_req        (port_req[p]),
-        .o_req_word   (port_word[p]),
-        .o_req_two    (port_two[p]),
-        .o_req_end    (port_end[p]),
-        .o_slot       (port_slot[p]),
-        .o_shift      (port_shift[p]),
-        .o_pool       (port_pool[p]),
-        .i_grant      (port_grant[p]),
-        .i_lane_sel   (lane_sel),
-        .i_lane_data  (lane_data),
-        .o_land       (port_land[p]),
-        .o_tvalid     (o_m_axis_tvalid[p]),
-        .i_tready     (i_m_axis_tready[p]),
-        .o_tdata      (o_m_axis_tdata[p]),
-        .o_tkeep      (o_m_axis_tkeep[p]),
-        .o_tlast      (o_m_axis_tlast[p]),
-        .o_tuser      (o_m_axis_tuser[p])
+        .i_load_null    (load_null),
+        .i_load_two     (load_shift != '0),
+        .i_load_end_two (load_end_two),
+        .i_load_sop     (load_hdr.sop),
+        .i_load_eop     (load_hdr.eop),
+        .i_load_user    (load_hdr.tuser),
+        .i_load_pool    (load_hdr.pool),
+        .o_req          (port_req[p]),
+        .o_req_word     (port_word[p]),
+        .o_req_two      (port_two[p]),
+        .o_req_end      (port_end[p]),
+        .o_slot         (port_slot[p]),
+        .o_shift        (port_shift[p]),
+        .o_pool         (port_pool[p]),
+        .i_grant        (port_grant[p]),
+        .i_lane_sel     (lane_sel),
+        .i_lane_data    (lane_data),
+        .o_land         (port_land[p]),
+        .o_tvalid       (o_m_axis_tvalid[p]),
+        .i_tready       (i_m_axis_tready[p]),
+        .o_tdata        (o_m_axis_tdata[p]),
+        .o_tkeep        (o_m_axis_tkeep[p]),
+        .o_tlast        (o_m_axis_tlast[p]),
+        .o_tuser        (o_m_axis_tuser[p])
     );
   end
 
@@ -415,20 +415,20 @@ module bl_rxbuf #(
       .NUM_PORTS(NUM_CHANNELS),
       .RX_SLOTS (RX_SLOTS)
   ) u_alloc (
-      .i_clk         (i_clk),
-      .i_rst_n       (i_rst_n),
-      .i_flush       (i_flush),
-      .i_req         (port_req),
-      .i_word        (port_word),
-      .i_two         (port_two),
-      .i_end         (port_end),
-      .i_slot        (port_slot),
-      .i_shift       (port_shift),
-      .i_end_block   (drop_valid_r[0]),
-      .o_grant       (port_grant),
-      .o_bank_rd_en  (data_rd_en),
-      .o_bank_rd_addr(data_rd_addr),
-      .o_lane_port   (lane_port),
+      .i_clk             (i_clk),
+      .i_rst_n           (i_rst_n),
+      .i_flush           (i_flush),
+      .i_req             (port_req),
+      .i_word            (port_word),
+      .i_two             (port_two),
+      .i_end             (port_end),
+      .i_slot            (port_slot),
+      .i_shift           (port_shift),
+      .i_end_block       (drop_valid_r[0]),
+      .o_grant           (port_grant),
+      .o_bank_rd_en      (data_rd_en),
+      .o_bank_rd_addr    (data_rd_addr),
+      .o_lane_port       (lane_port),
       .o_lane_active     (lane_active),
       .o_lane_second_bank(lane_second_bank),
       .o_lane_from_fresh (lane_from_fresh),
@@ -436,9 +436,9 @@ module bl_rxbuf #(
       .o_lane_from_second(lane_from_second),
       .o_lane_stage      (lane_stage),
       .o_fresh_bank      (fresh_bank),
-      .o_end_valid   (end_valid),
-      .o_end_port    (end_port),
-      .o_end_slot    (end_slot)
+      .o_end_valid       (end_valid),
+      .o_end_port        (end_port),
+      .o_end_slot        (end_slot)
   );
 
   // lanes, with the first word of a new binding read once for all of them
@@ -451,16 +451,16 @@ module bl_rxbuf #(
 
   for (genvar l = 0; l < NUM_LANES; l++) begin : g_lane
     bl_rxbuf_lane u_lane (
-        .i_clk         (i_clk),
-        .i_active      (lane_active[l]),
-        .i_second_bank (lane_second_bank[l]),
-        .i_from_fresh  (lane_from_fresh[l]),
-        .i_from_carry  (lane_from_carry[l]),
-        .i_from_second (lane_from_second[l]),
-        .i_stage       (lane_stage[l]),
-        .i_fresh_data  (fresh_data),
-        .i_bank_data   (data_rd_data),
-        .o_data        (lane_data[l])
+        .i_clk        (i_clk),
+        .i_active     (lane_active[l]),
+        .i_second_bank(lane_second_bank[l]),
+        .i_from_fresh (lane_from_fresh[l]),
+        .i_from_carry (lane_from_carry[l]),
+        .i_from_second(lane_from_second[l]),
+        .i_stage      (lane_stage[l]),
+        .i_fresh_data (fresh_data),
+        .i_bank_data  (data_rd_data),
+        .o_data       (lane_data[l])
     );
   end
 
@@ -491,8 +491,8 @@ module bl_rxbuf #(
   always_comb begin
     drop_port = '0;
     drop_port[drop_channel_r[DROP_DELAY-1]] = drop_valid_r[DROP_DELAY-1];
-    credit_event = class_of(release_pool_r, release_port_r & {NUM_CHANNELS{release_valid_r}})
-        | class_of(drop_pool_r[DROP_DELAY-1], drop_port);
+    credit_event = class_of(release_pool_r, release_port_r & {NUM_CHANNELS{release_valid_r}}) |
+        class_of(drop_pool_r[DROP_DELAY-1], drop_port);
   end
   assign o_seg_drop = drop_valid_r[0];
 

@@ -33,7 +33,7 @@ module bl_rxbuf_alloc #(
     output logic [NUM_BANKS-1:0]                 o_fresh_bank,
 
     output logic                  o_end_valid,
-    output logic [NUM_PORTS-1:0]  o_end_port,
+    output logic [ NUM_PORTS-1:0] o_end_port,
     output logic [SLOT_WIDTH-1:0] o_end_slot
 );
 
@@ -52,37 +52,37 @@ module bl_rxbuf_alloc #(
     logic [2:0] shift;
   } request_t;
 
-  logic     [PORT_WIDTH-1:0]                port_rot_r;
+  logic     [PORT_WIDTH-1:0]                 port_rot_r;
 
   // bindings
-  logic     [ NUM_LANES-1:0]                bound_r;
-  logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] bound_port_r;
-  logic     [ NUM_LANES-1:0]                bound_nxt;
-  logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] bound_port_nxt;
+  logic     [ NUM_LANES-1:0]                 bound_r;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_r;
+  logic     [ NUM_LANES-1:0]                 bound_nxt;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_nxt;
   logic     [ NUM_LANES-1:0][SLOT_WIDTH-1:0] bound_slot_r;
-  logic     [ NUM_LANES-1:0][          2:0] bound_shift_r;
-  logic     [ NUM_PORTS-1:0]                bound_ports;
-  request_t [ NUM_LANES-1:0]                held;
-  logic     [ NUM_LANES-1:0][NUM_BANKS-1:0] held_needs;
-  logic     [ NUM_LANES-1:0]                held_grant;
-  logic     [ NUM_LANES-1:0]                lane_free;
-  logic     [ NUM_BANKS-1:0]                held_used;
-  logic                                     held_end;
-  logic     [ NUM_PORTS-1:0]                fits;
+  logic     [ NUM_LANES-1:0][           2:0] bound_shift_r;
+  logic     [ NUM_PORTS-1:0]                 bound_ports;
+  request_t [ NUM_LANES-1:0]                 held;
+  logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] held_needs;
+  logic     [ NUM_LANES-1:0]                 held_grant;
+  logic     [ NUM_LANES-1:0]                 lane_free;
+  logic     [ NUM_BANKS-1:0]                 held_used;
+  logic                                      held_end;
+  logic     [ NUM_PORTS-1:0]                 fits;
 
   // new binding, at most one per cycle
-  logic     [ NUM_PORTS-1:0]                new_pick;
-  request_t                                 fresh;
-  logic     [ NUM_BANKS-1:0]                fresh_needs;
-  logic     [ NUM_LANES-1:0]                fresh_lane;
-  logic                                     fresh_grant;
+  logic     [ NUM_PORTS-1:0]                 new_pick;
+  request_t                                  fresh;
+  logic     [ NUM_BANKS-1:0]                 fresh_needs;
+  logic     [ NUM_LANES-1:0]                 fresh_lane;
+  logic                                      fresh_grant;
 
   // lanes in this cycle
-  logic     [ NUM_LANES-1:0]                lane_grant;
-  logic     [ NUM_LANES-1:0][NUM_PORTS-1:0] lane_port;
-  request_t [ NUM_LANES-1:0]                lane_request;
-  logic     [ NUM_LANES-1:0][NUM_BANKS-1:0] lane_needs;
-  logic     [ NUM_LANES-1:0]                lane_end;
+  logic     [ NUM_LANES-1:0]                 lane_grant;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] lane_port;
+  request_t [ NUM_LANES-1:0]                 lane_request;
+  logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] lane_needs;
+  logic     [ NUM_LANES-1:0]                 lane_end;
 
   function automatic logic [NUM_PORTS-1:0] first_one(input logic [NUM_PORTS-1:0] vector);
     logic seen;
@@ -120,8 +120,14 @@ module bl_rxbuf_alloc #(
   endfunction
 
   function automatic logic [NUM_BANKS-1:0] second_of(input logic [WORD_WIDTH-1:0] word,
-                                                      input logic two);
+                                                     input logic two);
     return two ? bank_of((word == LAST_WORD) ? '0 : word + 1'b1) : '0;
+  endfunction
+
+  // banks of a beat read without a kept word
+  function automatic logic [NUM_BANKS-1:0] fresh_needs_of(input logic [WORD_WIDTH-1:0] word,
+                                                          input logic two);
+    return bank_of(word) | second_of(word, two);
   endfunction
 
   always_ff @(posedge i_clk) begin
@@ -143,7 +149,8 @@ module bl_rxbuf_alloc #(
       held[l].valid = held[l].valid && bound_r[l] && !i_flush;
       held[l].slot = bound_slot_r[l];
       held[l].shift = bound_shift_r[l];
-      held_needs[l] = second_of(held[l].word, held[l].two) | ((held[l].shift == '0) ? bank_of(held[l].word) : '0);
+      held_needs[l] = second_of(held[l].word, held[l].two) |
+          ((held[l].shift == '0) ? bank_of(held[l].word) : '0);
       lane_free[l] = !held[l].valid;
       bound_ports = bound_ports | (bound_r[l] ? bound_port_r[l] : '0);
     end
@@ -154,8 +161,8 @@ module bl_rxbuf_alloc #(
   // fixed order cannot starve a lane. At most one granted beat ends a
   // segment, so one slot is released per cycle.
   always_comb begin
-    held_used = '0;
-    held_end = i_end_block;
+    held_used  = '0;
+    held_end   = i_end_block;
     held_grant = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (held[l].valid && (held_needs[l] & held_used) == '0 && !(held[l].is_end && held_end)) begin
@@ -171,8 +178,7 @@ module bl_rxbuf_alloc #(
   // from idling behind a port that collides.
   always_comb begin
     for (int p = 0; p < NUM_PORTS; p++) begin
-      fits[p] = !held_used[i_word[p]] && !(i_two[p] && held_used[(i_word[p] == LAST_WORD) ? '0 : i_word[p] + 1'b1])
-          && !(i_end[p] && held_end);
+      fits[p] = (fresh_needs_of(i_word[p], i_two[p]) & held_used) == '0 && !(i_end[p] && held_end);
     end
   end
 
@@ -186,7 +192,7 @@ module bl_rxbuf_alloc #(
     end
     new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
     fresh = request_of(new_pick, 1'b1);
-    fresh_needs = bank_of(fresh.word) | second_of(fresh.word, fresh.two);
+    fresh_needs = fresh_needs_of(fresh.word, fresh.two);
     fresh_lane = '0;
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
       if (lane_free[l]) begin
@@ -202,7 +208,12 @@ module bl_rxbuf_alloc #(
     o_grant = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       lane_grant[l] = held_grant[l] || (fresh_grant && fresh_lane[l]);
-      lane_port[l] = held_grant[l] ? bound_port_r[l] : (fresh_grant && fresh_lane[l]) ? new_pick : '0;
+      lane_port[l]  = '0;
+      if (held_grant[l]) begin
+        lane_port[l] = bound_port_r[l];
+      end else if (fresh_grant && fresh_lane[l]) begin
+        lane_port[l] = new_pick;
+      end
       lane_request[l] = held_grant[l] ? held[l] : fresh;
       lane_needs[l] = held_grant[l] ? held_needs[l] : fresh_needs;
       lane_end[l] = lane_grant[l] && lane_request[l].is_end;
@@ -282,8 +293,8 @@ module bl_rxbuf_alloc #(
         o_lane_second_bank[l] <= second_of(lane_request[l].word, lane_request[l].two);
       end
       for (int k = 0; k < WORD_BYTES; k++) begin
-        o_lane_from_fresh[l][k] <= fresh_lane_beat && shift != '0 && 3'(k) >= shift;
-        o_lane_from_carry[l][k] <= !fresh_lane_beat && shift != '0 && 3'(k) >= shift;
+        o_lane_from_fresh[l][k]  <= fresh_lane_beat && shift != '0 && 3'(k) >= shift;
+        o_lane_from_carry[l][k]  <= !fresh_lane_beat && shift != '0 && 3'(k) >= shift;
         o_lane_from_second[l][k] <= shift == '0 || 3'(k) < shift;
       end
       o_lane_stage[l] <= {shift[2], !shift[2], shift[1], !shift[1], shift[0], !shift[0]};
@@ -307,7 +318,7 @@ module bl_rxbuf_alloc #(
   a_pick_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_pick));
 
-  // a port is bound to at most one lane, and a granted port gets one lane
+  // a port is bound to at most one lane
   a_bound_once :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
       bound_ports

@@ -77,17 +77,21 @@ module bl_rxbuf_free #(
   end
 
   always_comb begin
-    pick_slot = '0;
+    logic [GROUP_WIDTH-1:0] group;
+    logic [INDEX_WIDTH-1:0] index;
+    group = '0;
+    index = '0;
     for (int g = 0; g < NUM_GROUPS; g++) begin
       if (group_pick[g]) begin
-        pick_slot[SLOT_WIDTH-1-:GROUP_WIDTH] = pick_slot[SLOT_WIDTH-1-:GROUP_WIDTH] | GROUP_WIDTH'(g);
+        group = group | GROUP_WIDTH'(g);
       end
     end
     for (int i = 0; i < GROUP_SIZE; i++) begin
       if (index_pick[i]) begin
-        pick_slot[INDEX_WIDTH-1:0] = pick_slot[INDEX_WIDTH-1:0] | INDEX_WIDTH'(i);
+        index = index | INDEX_WIDTH'(i);
       end
     end
+    pick_slot = {group, index};
   end
 
   assign pick_valid = |group_any;

@@ -3,14 +3,14 @@ module bl_rxbuf_lane #(
 ) (
     input logic i_clk,
 
-    input logic                                              i_active,
-    input logic [                           NUM_BANKS-1:0]   i_second_bank,
-    input logic [             bl_pkg::AXIS_KEEP_WIDTH-1:0]   i_from_fresh,
-    input logic [             bl_pkg::AXIS_KEEP_WIDTH-1:0]   i_from_carry,
-    input logic [             bl_pkg::AXIS_KEEP_WIDTH-1:0]   i_from_second,
-    input logic [                                     5:0]   i_stage,
-    input logic [             bl_pkg::AXIS_DATA_WIDTH-1:0]   i_fresh_data,
-    input logic [NUM_BANKS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] i_bank_data,
+    input logic                                                            i_active,
+    input logic [              NUM_BANKS-1:0]                              i_second_bank,
+    input logic [bl_pkg::AXIS_KEEP_WIDTH-1:0]                              i_from_fresh,
+    input logic [bl_pkg::AXIS_KEEP_WIDTH-1:0]                              i_from_carry,
+    input logic [bl_pkg::AXIS_KEEP_WIDTH-1:0]                              i_from_second,
+    input logic [                        5:0]                              i_stage,
+    input logic [bl_pkg::AXIS_DATA_WIDTH-1:0]                              i_fresh_data,
+    input logic [              NUM_BANKS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] i_bank_data,
 
     output logic [bl_pkg::AXIS_DATA_WIDTH-1:0] o_data
 );

@@ -79,55 +79,55 @@ module bl_rxbuf_port #(
   } segment_t;
 
   // list of linked segments not yet started
-  logic                  list_valid_nxt;
-  logic                  list_valid_r;
-  logic [SLOT_WIDTH-1:0] head_nxt;
-  logic [SLOT_WIDTH-1:0] head_r;
-  logic [SLOT_WIDTH-1:0] tail_r;
-  logic                  single;
-  logic                  head_load;
-  logic                  head_clk;
-  logic                  tail_clk;
-  logic                  fetch_r;
-  logic                  fetch_linked_r;
-  logic                  bypass;
-  logic                  append;
-  logic                  commit;
-  logic                  load;
+  logic                           list_valid_nxt;
+  logic                           list_valid_r;
+  logic     [     SLOT_WIDTH-1:0] head_nxt;
+  logic     [     SLOT_WIDTH-1:0] head_r;
+  logic     [     SLOT_WIDTH-1:0] tail_r;
+  logic                           single;
+  logic                           head_load;
+  logic                           head_clk;
+  logic                           tail_clk;
+  logic                           fetch_r;
+  logic                           fetch_linked_r;
+  logic                           bypass;
+  logic                           append;
+  logic                           commit;
+  logic                           load;
 
   // segment being read
-  logic                  cur_valid_nxt;
-  logic                  cur_valid_r;
-  segment_t              cur_r;
-  logic                  cur_clk;
-  logic [WORD_WIDTH-1:0] word_nxt;
-  logic [WORD_WIDTH-1:0] word_r;
-  logic [WORD_WIDTH-1:0] word_after;
-  logic [AXIS_USER_WIDTH-1:0] user_r;
+  logic                           cur_valid_nxt;
+  logic                           cur_valid_r;
+  segment_t                       cur_r;
+  logic                           cur_clk;
+  logic     [     WORD_WIDTH-1:0] word_nxt;
+  logic     [     WORD_WIDTH-1:0] word_r;
+  logic     [     WORD_WIDTH-1:0] word_after;
+  logic     [AXIS_USER_WIDTH-1:0] user_r;
 
   // beat request and landing
-  logic                  inflight;
-  logic                  kill_r;
-  logic                  skip_r;
-  logic                  land_end;
-  logic                  after_end;
-  logic                  land_null;
-  logic                  land;
-  logic                  drop;
+  logic                           inflight;
+  logic                           kill_r;
+  logic                           skip_r;
+  logic                           land_end;
+  logic                           after_end;
+  logic                           land_null;
+  logic                           land;
+  logic                           drop;
 
   // output register
-  logic                  pop;
-  logic                  room;
-  logic                  out_valid_r;
-  logic                  packet_open_nxt;
-  logic                  packet_open_r;
-  logic                  close_pending_nxt;
-  logic                  close_pending_r;
-  logic                  close_write;
-  logic                  out_write;
-  beat_t                 out_nxt;
-  beat_t                 out_r;
-  logic                  out_clk;
+  logic                           pop;
+  logic                           room;
+  logic                           out_valid_r;
+  logic                           packet_open_nxt;
+  logic                           packet_open_r;
+  logic                           close_pending_nxt;
+  logic                           close_pending_r;
+  logic                           close_write;
+  logic                           out_write;
+  beat_t                          out_nxt;
+  beat_t                          out_r;
+  logic                           out_clk;
 
   function automatic logic [WORD_WIDTH-1:0] next_word(input logic [WORD_WIDTH-1:0] word);
     return (word == LAST_WORD) ? '0 : word + 1'b1;
@@ -295,7 +295,7 @@ module bl_rxbuf_port #(
   // output register
   // After a flush a packet left open is closed by an empty beat with TLAST.
   assign close_write = close_pending_r && room;
-  assign out_write = (land && !land_null) || close_write;
+  assign out_write   = (land && !land_null) || close_write;
 
   always_comb begin
     out_nxt.data = '0;
