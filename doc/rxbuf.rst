@@ -19,10 +19,11 @@ by one 8-byte funnel shift per egress lane.
    * - ``bl_rxbuf_free``
      - free-slot map with a find-first encoder and one ready slot
    * - ``bl_rxbuf_alloc``
-     - the per-cycle pick of one port per lane, bank read addresses and the
-       decoded lane selects
+     - lane bindings, the per-cycle grant of bound lanes and of one new
+       binding, bank read addresses and the decoded lane selects
    * - ``bl_rxbuf_lane``
-     - one per lane: the merge of two slot words and the rotation into a beat
+     - one per lane: the second-word select, the kept word, the merge and the
+       rotation into a beat
    * - ``bl_rxbuf_port``
      - one per egress port: the channel list, the segment being read and the
        output register
@@ -76,7 +77,7 @@ mask, and slot ``s`` is row ``s`` of every bank.
    * - data 0 to 6
      - payload word ``j`` of the flit in data bank ``j``
      - every kept piece, with its byte mask
-     - one or two words per granted beat
+     - one word per continuing beat, one or two for the first beat of a lane
    * - metadata
      - the segment header and the start offset ``d``
      - the first piece of a kept segment
@@ -145,30 +146,47 @@ per beat.
 
 A port fetches its next segment with one metadata read and, when the list
 holds more than one segment, one link read of the list head. One port per
-cycle is served, with rotating priority. A port that is requesting the last
-beat of its segment may fetch, and the fetched segment loads in the cycle that
-beat lands. If the beat does not land, the fetch is discarded and repeated.
-The first beat of the next segment is requested in the cycle after the load,
-so a port loses one cycle between segments.
+cycle is served, with rotating priority. A port fetches in the cycle its last
+beat is granted, or in the cycle that beat lands, or as soon as it has no
+segment, and the fetched segment loads in the cycle the beat lands. If the
+beat does not land, the fetch is discarded and repeated. The first beat of the
+next segment is requested in the cycle after the load, so a port loses one
+cycle between segments and sustains seven beats in eight cycles on segments of
+56 bytes. The grant enters the fetch arbiter in the same cycle, which makes
+the allocator, the fetch arbiter and the metadata read address one path.
 
 Lanes
 ~~~~~
 
-The four lanes are placed by the start word of a beat. Lane ``l`` serves beats
-that start at word ``2l`` or ``2l+1`` and reads banks ``2l`` to ``2l+2``. Lane
-3 serves beats that start at word 6 and reads banks 6 and 0. A port's beats
-walk through the lanes as its word advances, so every lane delivers to every
-port. Each cycle each lane picks one requesting port with rotating priority.
-Neighbouring lanes share one bank (banks 2, 4, 6 and 0). When both of their
-picks need it, the lanes are granted in an order that rotates every cycle and
-the later one waits.
+A beat is bytes ``d mod 8`` to 7 of its first word followed by bytes 0 to
+``d mod 8 - 1`` of its second word, so a beat whose shift is not zero and
+whose bytes cross the word boundary needs two words. A lane is bound to a
+port for the rest of a segment. It keeps the second word of each beat, which
+is the first word of the next beat, so a continuing beat reads one bank: its
+second word, or its only word when the shift is zero. Reading both words for
+every beat would cap the seven banks at three two-word beats per cycle, below
+what 15 busy ports need. A lane serves any port and reads any bank.
 
-A beat needs a second word when its shift is not zero and it has more bytes
-than remain in the first word. The lane merges the two words byte by byte
-(bytes at or above the shift from the first word, the rest from the second)
-and rotates the result right by the shift. The merge and rotate selects are
+Each cycle the bound lanes are served first, lowest lane first. A bound lane
+is granted when its port requests, its bank is free and the beat does not
+break the one-end rule below. Two bound ports collide only while they are at
+the same word, and the winner moves on, so the fixed order cannot starve a
+lane. A lane whose port does not request in a cycle is released, which covers
+a drop, a stall and the gap between segments. A lane is also released after
+it is granted the last beat of its segment.
+
+One new binding is made per cycle. The port is chosen round robin among the
+requesting ports without a lane whose banks are still free after the bound
+lanes, and it takes the lowest free lane. Its first beat reads its first word
+through a first-word path that all lanes share, and its second word through
+the lane. A beat with shift zero is read through the second-word path alone.
+
+The lane merges its first and second word byte by byte (bytes at or above the
+shift from the first word, the rest from the second) and rotates the result
+right by the shift in three stages. The bank, merge and stage selects are
 decoded in the allocator and held in flops, because the mapper folds a
-decoder into the 64-bit data path at about twice the cell count.
+decoder into the 64-bit data path at about twice the cell count. The kept
+word is a 64-bit register clock gated by the lane's grant.
 
 At most one granted beat per cycle ends a segment, so at most one slot is
 released per cycle.
@@ -184,8 +202,8 @@ in that cycle. Otherwise it is dropped, the beat requested behind it is
 discarded, and the port requests again only once the register is empty. The
 port's word counter advances only when a beat lands, so a dropped beat is
 read again from its slot, which stays allocated until its last beat lands. A
-stalled port therefore holds its own register and slots and never a lane or a
-bank for more than the cycle of a drop.
+stalled port therefore holds its own register and slots, and its lane only
+until the first cycle it does not request.
 
 .. list-table::
    :header-rows: 1
@@ -288,33 +306,40 @@ Area
 ----
 
 The figures below come from Yosys on the unit alone, with the RAMs and clock
-gates as black boxes: ``make cells UNIT=bl_rxbuf`` for generic cells, and a
-mapping to the ASAP7 RVT slow-corner cells with the synthesis flow's ABC
-speed script at 2.5 ns for the ASAP7 estimate. That mapping gives 24,948 for
-the previous version, which the full flow measured at 25,035. The unit has not
-been run through ``make synth`` in this form.
+gates as black boxes. ``make cells UNIT=bl_rxbuf`` gives 26,459 generic cells
+and 3,226 flops. A mapping to the ASAP7 RVT slow-corner cells with the
+synthesis flow's ABC speed script at 2.5 ns gives the estimates in the table.
+On an earlier version of the unit that mapping came within 0.4% of the full
+flow. The unit has not been run through ``make synth`` in this form.
 
 .. list-table::
    :header-rows: 1
 
-   * - block
+   * - block (mapped alone)
      - ASAP7 cells (estimate)
-   * - 16 ports (list, segment, output register of 77 bits and its 4-to-1
-       lane select)
-     - 7,950
-   * - allocator (four lane picks, port state selects, decoded lane selects)
-     - 2,240
-   * - four lanes (merge and rotate)
-     - 1,730
+     - flops
+   * - one port (list, segment, output register of 77 bits and its 4-to-1
+       lane select), 16 instances
+     - 459
+     - 133
+   * - allocator (bindings, grants, bank addresses, decoded lane selects)
+     - 3,201
+     - 323
+   * - one lane (second-word select, kept word, merge, rotation), 4
+       instances
+     - 1,182
+     - 64
    * - free list and ready slot
-     - 790
+     - 773
+     - 136
    * - credit counters
-     - 520
-   * - intake, fetch, load bus and release
-     - about 800
-   * - whole unit
-     - 14,030
+     - 515
+     - 256
+   * - whole unit, flattened
+     - 16,429
+     - 3,226
 
-The plan's line for the unit is 5,500. The output registers and their lane
-select alone take about 4,600 cells, so the line cannot be met with one
-77-bit register per port fed from four lanes.
+The plan's line for the unit is 5,500. The 16 output registers and their lane
+selects alone take about 4,600 cells, and the lanes need a 64-bit select from
+seven banks each, so the line cannot be met with one 77-bit register per port
+fed from four lanes that read any bank.
