@@ -108,6 +108,7 @@ module bl_rxbuf #(
   logic     [   WORD_BYTES-1:0]                    load_end_keep;
   logic                                            load_null;
   logic                                            load_end_two;
+  logic                                            load_early_end;
 
   // ports
   logic     [ NUM_CHANNELS-1:0]                    port_link;
@@ -117,6 +118,7 @@ module bl_rxbuf #(
   slot_t    [ NUM_CHANNELS-1:0]                    port_head;
   logic     [ NUM_CHANNELS-1:0]                    port_head_linked;
   logic     [ NUM_CHANNELS-1:0]                    port_req;
+  logic     [ NUM_CHANNELS-1:0]                    port_early;
   logic     [ NUM_CHANNELS-1:0][   WORD_WIDTH-1:0] port_word;
   logic     [ NUM_CHANNELS-1:0]                    port_two;
   logic     [ NUM_CHANNELS-1:0]                    port_end;
@@ -353,6 +355,9 @@ module bl_rxbuf #(
     load_end_two = SEG_LEN_WIDTH'(load_shift) + tail > SEG_LEN_WIDTH'(WORD_BYTES);
   end
 
+  // a segment of one beat ends at its first beat
+  assign load_early_end = load_hdr.length <= SEG_LEN_WIDTH'(WORD_BYTES);
+
   // egress ports
   for (genvar p = 0; p < NUM_CHANNELS; p++) begin : g_port
     logic [NUM_LANES-1:0] lane_sel;
@@ -391,6 +396,7 @@ module bl_rxbuf #(
         .i_load_user    (load_hdr.tuser),
         .i_load_pool    (load_hdr.pool),
         .o_req          (port_req[p]),
+        .o_early        (port_early[p]),
         .o_req_word     (port_word[p]),
         .o_req_two      (port_two[p]),
         .o_req_end      (port_end[p]),
@@ -425,6 +431,12 @@ module bl_rxbuf #(
       .i_slot            (port_slot),
       .i_shift           (port_shift),
       .i_end_block       (drop_valid_r[0]),
+      .i_early           (port_early),
+      .i_early_word      (load_word),
+      .i_early_two       (load_early_end ? load_end_two : load_shift != '0),
+      .i_early_end       (load_early_end),
+      .i_early_slot      (load_slot),
+      .i_early_shift     (load_shift),
       .o_grant           (port_grant),
       .o_bank_rd_en      (data_rd_en),
       .o_bank_rd_addr    (data_rd_addr),

@@ -20,6 +20,13 @@ module bl_rxbuf_alloc #(
     input  logic                                 i_end_block,
     output logic [NUM_PORTS-1:0]                 o_grant,
 
+    input logic [ NUM_PORTS-1:0] i_early,
+    input logic [WORD_WIDTH-1:0] i_early_word,
+    input logic                  i_early_two,
+    input logic                  i_early_end,
+    input logic [SLOT_WIDTH-1:0] i_early_slot,
+    input logic [           2:0] i_early_shift,
+
     output logic [NUM_BANKS-1:0]                 o_bank_rd_en,
     output logic [NUM_BANKS-1:0][SLOT_WIDTH-1:0] o_bank_rd_addr,
 
@@ -69,6 +76,8 @@ module bl_rxbuf_alloc #(
   logic     [ NUM_BANKS-1:0]                 held_used;
   logic                                      held_end;
   logic     [ NUM_PORTS-1:0]                 fits;
+  logic                                      early_fits;
+  request_t                                  early;
 
   // new binding, at most one per cycle
   logic     [ NUM_PORTS-1:0]                 new_pick;
@@ -176,9 +185,23 @@ module bl_rxbuf_alloc #(
   // The new binding goes to a waiting port whose banks are still free, round
   // robin. Checking the fit per port rather than after the pick keeps a lane
   // from idling behind a port that collides.
+  // The first beat of a segment that loads in this cycle is requested from the
+  // load bus, so a port streams across segments without a gap. At most one
+  // port loads per cycle.
   always_comb begin
+    early.valid = 1'b1;
+    early.word = i_early_word;
+    early.two = i_early_two;
+    early.is_end = i_early_end;
+    early.slot = i_early_slot;
+    early.shift = i_early_shift;
+    early_fits = (fresh_needs_of(i_early_word, i_early_two) & held_used) == '0 &&
+        !(i_early_end && held_end);
     for (int p = 0; p < NUM_PORTS; p++) begin
       fits[p] = (fresh_needs_of(i_word[p], i_two[p]) & held_used) == '0 && !(i_end[p] && held_end);
+      if (i_early[p]) begin
+        fits[p] = early_fits;
+      end
     end
   end
 
@@ -186,12 +209,12 @@ module bl_rxbuf_alloc #(
   always_comb begin
     logic [NUM_PORTS-1:0] waiting;
     logic [NUM_PORTS-1:0] upper;
-    waiting = i_req & ~bound_ports & fits & {NUM_PORTS{!i_flush}};
+    waiting = (i_req | i_early) & ~bound_ports & fits & {NUM_PORTS{!i_flush}};
     for (int p = 0; p < NUM_PORTS; p++) begin
       upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
     new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
-    fresh = request_of(new_pick, 1'b1);
+    fresh = ((new_pick & i_early) != '0) ? early : request_of(new_pick, 1'b1);
     fresh_needs = fresh_needs_of(fresh.word, fresh.two);
     fresh_lane = '0;
     for (int l = NUM_LANES - 1; l >= 0; l--) begin
@@ -310,7 +333,12 @@ module bl_rxbuf_alloc #(
 
 `ifndef SYNTHESIS
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~(i_req | i_early)) == '0);
+
+  a_early_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_early
+  ) && (i_early & i_req) == '0);
 
   a_one_end :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_end));

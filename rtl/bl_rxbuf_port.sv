@@ -34,6 +34,7 @@ module bl_rxbuf_port #(
     input logic                               i_load_pool,
 
     output logic                  o_req,
+    output logic                  o_early,
     output logic [WORD_WIDTH-1:0] o_req_word,
     output logic                  o_req_two,
     output logic                  o_req_end,
@@ -265,6 +266,10 @@ module bl_rxbuf_port #(
 
   assign o_req = cur_valid_r && !close_pending_r && (!skip_r || !out_valid_r)
       && !(inflight && land_end) && !i_flush;
+
+  // the first beat of the segment that loads in this cycle, taken from the load bus
+  assign o_early = fetch_r && !i_flush && !close_pending_r && (!skip_r || !out_valid_r)
+      && (!cur_valid_r || (inflight && land_end && !kill_r));
   assign o_req_word = inflight ? word_after : word_r;
   assign o_req_end = inflight ? after_end : land_end;
   assign o_req_two = o_req_end ? cur_r.end_two : cur_r.two;
@@ -352,7 +357,7 @@ module bl_rxbuf_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(i_lane_sel));
 
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant |-> o_req || o_early);
 
   a_inflight_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) inflight |-> cur_valid_r)
