@@ -10,12 +10,30 @@ module tb_rxbuf;
   localparam int POOL_CAP = 32;
   localparam int DRAIN_LIMIT = 40000;
   localparam int LATENCY_LIMIT = 3;
+  localparam int CREDIT_LIMIT = 4;
+  localparam int FLUSH_SETTLE = 3;
+  localparam int RATE_SEGMENTS = 32;
+  localparam int RATE_BEATS = 7 * RATE_SEGMENTS;
+  localparam int PACE_SHARED = 98;
+  localparam int PACE_LIMIT = 5 * 2 * FLIT_PAYLOAD_BYTES;
+  localparam int FIRST_OFFSET = SEG_HDR_BYTES;
+  localparam int LAST_OFFSET = FLIT_PAYLOAD_BYTES;
+
+  localparam int NOTE_KEPT = 0;
+  localparam int NOTE_DROP = 1;
+  localparam int NOTE_ZERO_FREE = 2;
+
+  localparam int KEPT = 0;
+  localparam int DROP_NO_SOP = 1;
+  localparam int DROP_NO_SLOT = 2;
 
   typedef struct {
     logic [63:0] data;
     logic [7:0]  keep;
     logic        last;
     logic [3:0]  user;
+    bit          seg_end;
+    int          cls;
   } beat_t;
 
   typedef struct {
@@ -27,6 +45,11 @@ module tb_rxbuf;
     bit         pool;
     logic [7:0] bytes[SEG_MAX_BYTES];
   } segment_t;
+
+  typedef struct {
+    int due;
+    int cls;
+  } credit_due_t;
 
   logic clk = 1'b0;
   logic rst_n;
@@ -78,6 +101,7 @@ module tb_rxbuf;
   beat_t expected[CHANNELS][$];
   beat_t stale[CHANNELS][$];
   bit    after_flush[CHANNELS];
+  bit    had_stale[CHANNELS];
   bit    delivered_open[CHANNELS];
   bit    model_in_packet[CHANNELS];
   int    sent_count[CLASSES];
@@ -86,22 +110,56 @@ module tb_rxbuf;
   int    errors;
   int    cycle;
   int    beats_seen;
-  int    close_beats;
+
+  // driver notes for the monitor, valid with a first piece
+  int    note_kind;
+  int    note_class;
+
+  // credit and drop timing
+  int    returned[CLASSES];
+  int    floor_count[CLASSES];
+  int    ceiling_count[CLASSES];
+  int    last_credit[CLASSES];
+  int    settle;
+  int    drop_pulse_due[$];
+  credit_due_t credit_due[$];
+  bit    flush_held[CHANNELS];
+
+  // case counters
+  int    offset_hits[LAST_OFFSET+1][2];
+  int    zero_hits[2][2];
+  int    drop_hits[3][2];
+  int    drop_pool_hits;
+  int    held_then_close;
+  int    held_last_no_close;
+  int    close_direct;
 
   // traffic state
   int    packet_left[CHANNELS];
   bit [3:0] packet_user[CHANNELS];
   int    ready_percent[CHANNELS];
   bit    stalled[CHANNELS];
+  bit    stall_bursts;
+  int    stall_left[CHANNELS];
   bit    fill_mode;
   int    fill_used;
   int    latency_channel;
   int    latency_start;
   int    latency_seen;
+  int    pace_rate;
+  int    pace_budget;
+  int    rate_port;
+  int    rate_beats;
+  int    rate_first;
+  int    rate_last;
 
   function automatic void fail(input string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
+  endfunction
+
+  function automatic int class_of(input segment_t seg);
+    return seg.pool ? CC_POOL_BASE + seg.channel : seg.channel;
   endfunction
 
   // egress monitor
@@ -119,6 +177,13 @@ module tb_rxbuf;
           check_beat(c);
         end
       end
+      check_drop_pulse();
+      check_credit_timing();
+      if (flush) begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          flush_held[c] = tvalid[c] && !tready[c];
+        end
+      end
     end
   end
 
@@ -131,18 +196,32 @@ module tb_rxbuf;
     got.user = tuser[c];
     beats_seen++;
     if (after_flush[c]) begin
-      if (stale[c].size() != 0 && same_beat(got, stale[c][0])) begin
-        void'(stale[c].pop_front());
+      if (stale[c].size() != 0) begin
+        want = stale[c].pop_front();
+        if (!same_beat(got, want)) begin
+          fail($sformatf("port %0d: the beat held at the flush changed", c));
+        end
+        had_stale[c] = 1'b1;
         delivered_open[c] = !got.last;
+        if (got.last) begin
+          held_last_no_close++;
+        end
         return;
       end
       after_flush[c] = 1'b0;
-      stale[c].delete();
       if (delivered_open[c]) begin
         if (got.keep != 0 || !got.last) begin
-          fail($sformatf("port %0d: expected the empty TLAST beat after flush", c));
+          fail($sformatf(
+               "port %0d: got keep %h last %0d, want the TKEEP-zero TLAST beat after flush",
+               c,
+               got.keep,
+               got.last
+               ));
+        end else if (had_stale[c]) begin
+          held_then_close++;
+        end else begin
+          close_direct++;
         end
-        close_beats++;
         delivered_open[c] = 1'b0;
         return;
       end
@@ -166,6 +245,17 @@ module tb_rxbuf;
            want.user
            ));
     end
+    if (want.seg_end) begin
+      credit_due.push_back('{cycle + CREDIT_LIMIT, want.cls});
+      ceiling_count[want.cls]++;
+    end
+    if (c == rate_port && rate_beats < RATE_BEATS) begin
+      if (rate_beats == 0) begin
+        rate_first = cycle;
+      end
+      rate_beats++;
+      rate_last = cycle;
+    end
     delivered_open[c] = !got.last;
   endtask
 
@@ -180,6 +270,95 @@ module tb_rxbuf;
     end
     return 1'b1;
   endfunction
+
+  // o_seg_drop pulses exactly one cycle after a dropped first piece
+  task automatic check_drop_pulse();
+    if (seg_drop) begin
+      if (drop_pulse_due.size() != 0 && drop_pulse_due[0] == cycle) begin
+        void'(drop_pulse_due.pop_front());
+      end else begin
+        fail("o_seg_drop pulsed without a dropped segment one cycle before");
+      end
+    end
+    while (drop_pulse_due.size() != 0 && drop_pulse_due[0] <= cycle) begin
+      fail($sformatf("no o_seg_drop pulse for the segment dropped at cycle %0d",
+                     drop_pulse_due[0] - 1));
+      void'(drop_pulse_due.pop_front());
+    end
+    if (piece_valid && piece_first && note_kind == NOTE_DROP) begin
+      drop_pulse_due.push_back(cycle + 1);
+      credit_due.push_back('{cycle + CREDIT_LIMIT, note_class});
+      ceiling_count[note_class]++;
+    end
+    if (piece_valid && piece_first && note_kind == NOTE_ZERO_FREE) begin
+      ceiling_count[note_class]++;
+    end
+  endtask
+
+  // Every counter moves by one at most per cycle. A credit is due
+  // CREDIT_LIMIT cycles after a drop or a segment's last beat, and no
+  // counter runs ahead of the segments that can have been released. One
+  // segment per class may be released before its last beat is taken,
+  // because the beat waits in the output register.
+  task automatic check_credit_timing();
+    int moved;
+    int step;
+    if (flush) begin
+      settle = FLUSH_SETTLE;
+      credit_due.delete();
+      drop_pulse_due.delete();
+      for (int k = 0; k < CLASSES; k++) begin
+        returned[k] = 0;
+        floor_count[k] = 0;
+        ceiling_count[k] = 0;
+        last_credit[k] = 0;
+      end
+      return;
+    end
+    if (settle > 0) begin
+      settle--;
+      if (settle == 0) begin
+        for (int k = 0; k < CLASSES; k++) begin
+          if (credit[k] !== '0) begin
+            fail($sformatf("credit class %0d is %0d, want 0 after reset or flush", k, credit[k]));
+          end
+          last_credit[k] = 0;
+        end
+      end
+      return;
+    end
+    moved = 0;
+    for (int k = 0; k < CLASSES; k++) begin
+      step = (int'(credit[k]) - last_credit[k]) & 8'hff;
+      if (step > 1) begin
+        fail($sformatf("credit class %0d moved from %0d to %0d in one cycle", k, last_credit[k],
+                       credit[k]));
+      end
+      if (step != 0) begin
+        moved++;
+      end
+      returned[k] += step;
+      last_credit[k] = int'(credit[k]);
+    end
+    if (moved > 1) begin
+      fail($sformatf("%0d credit classes moved in one cycle", moved));
+    end
+    while (credit_due.size() != 0 && credit_due[0].due <= cycle) begin
+      floor_count[credit_due[0].cls]++;
+      void'(credit_due.pop_front());
+    end
+    for (int k = 0; k < CLASSES; k++) begin
+      if (returned[k] < floor_count[k]) begin
+        fail($sformatf("credit class %0d: %0d returned, %0d due", k, returned[k], floor_count[k]));
+        floor_count[k] = returned[k];
+      end
+      if (returned[k] > ceiling_count[k] + 1) begin
+        fail($sformatf("credit class %0d: %0d returned, at most %0d released", k, returned[k],
+                       ceiling_count[k] + 1));
+        ceiling_count[k] = returned[k];
+      end
+    end
+  endtask
 
   // egress backpressure and stream stability
   beat_t held[CHANNELS];
@@ -201,9 +380,15 @@ module tb_rxbuf;
     end
   end
 
+  // random ready with optional long stalls
   always @(negedge clk) begin
     for (int c = 0; c < CHANNELS; c++) begin
-      tready[c] <= !stalled[c] && ($urandom_range(99) < ready_percent[c]);
+      if (stall_left[c] > 0) begin
+        stall_left[c]--;
+      end else if (stall_bursts && c != rate_port && $urandom_range(199) == 0) begin
+        stall_left[c] = $urandom_range(100, 10);
+      end
+      tready[c] <= !stalled[c] && stall_left[c] == 0 && ($urandom_range(99) < ready_percent[c]);
     end
   end
 
@@ -214,12 +399,14 @@ module tb_rxbuf;
     if (seg.sop) begin
       packet_user[seg.channel] = seg.tuser;
     end
+    beat.cls = class_of(seg);
     if (seg.length == 0) begin
       if (seg.eop) begin
         beat.data = '0;
         beat.keep = '0;
         beat.last = 1'b1;
         beat.user = packet_user[seg.channel];
+        beat.seg_end = 1'b1;
         expected[seg.channel].push_back(beat);
       end
       return;
@@ -236,6 +423,7 @@ module tb_rxbuf;
       end
       beat.last = seg.eop && w == words - 1;
       beat.user = packet_user[seg.channel];
+      beat.seg_end = w == words - 1;
       expected[seg.channel].push_back(beat);
     end
   endfunction
@@ -266,6 +454,17 @@ module tb_rxbuf;
     return seg;
   endfunction
 
+  // a whole directed segment, outside the random packet generator
+  function automatic segment_t make_directed(input int c, input bit sop, input bit eop,
+                                             input int length);
+    segment_t seg;
+    seg = make_segment(c, 1'b1, length);
+    seg.sop = sop;
+    seg.eop = eop;
+    packet_left[c] = eop ? 0 : 1;
+    return seg;
+  endfunction
+
   // piece driver
   task automatic idle_cycles(input int count);
     repeat (count) begin
@@ -276,6 +475,8 @@ module tb_rxbuf;
       piece_last  <= 1'($urandom);
       piece_mask  <= FLIT_PAYLOAD_BYTES'({$urandom, $urandom});
       piece_offset <= SEG_LEN_WIDTH'($urandom);
+      note_kind   <= NOTE_KEPT;
+      pace_budget = pace_budget + pace_rate > PACE_LIMIT ? PACE_LIMIT : pace_budget + pace_rate;
     end
   endtask
 
@@ -283,11 +484,12 @@ module tb_rxbuf;
   // data starts at payload offset start, and bytes past the end of the
   // payload continue at offset 0 of the next flit.
   task automatic drive_piece(input segment_t seg, input bit first, input bit last, input int start,
-                             input int from, input int to);
+                             input int from, input int to, input int note);
     seg_hdr_t hdr;
     logic [FLIT_PAYLOAD_WIDTH-1:0] data;
     logic [FLIT_PAYLOAD_BYTES-1:0] mask;
     int index;
+    int cost;
     hdr = '0;
     hdr.channel = 5'(seg.channel);
     hdr.length = SEG_LEN_WIDTH'(seg.length);
@@ -300,6 +502,16 @@ module tb_rxbuf;
       mask[k] = index >= from && index < to;
       data[k*8+:8] = mask[k] ? seg.bytes[index] : 8'($urandom);
     end
+
+    // link pacing, in fifths of a payload byte per cycle
+    if (pace_rate > 0) begin
+      cost = 5 * ($countones(mask) + (first ? SEG_HDR_BYTES : 0));
+      while (pace_budget < cost) begin
+        idle_cycles(1);
+      end
+      pace_budget = pace_budget - cost + pace_rate;
+    end
+
     @(negedge clk);
     piece_valid <= 1'b1;
     piece_hdr   <= hdr;
@@ -308,6 +520,8 @@ module tb_rxbuf;
     piece_data  <= data;
     piece_mask  <= mask;
     piece_offset <= first ? SEG_LEN_WIDTH'(start) : '0;
+    note_kind   <= first ? note : NOTE_KEPT;
+    note_class  <= class_of(seg);
   endtask
 
   // payload offset of the first data byte for a header at a random offset;
@@ -319,41 +533,76 @@ module tb_rxbuf;
   endfunction
 
   // the model decides at the first piece whether the segment is kept
-  function automatic void model_first_piece(input segment_t seg);
+  function automatic int model_first_piece(input segment_t seg);
     bit allowed;
-    bit drop;
+    int verdict;
     allowed = seg.sop || model_in_packet[seg.channel];
-    drop = !allowed || (fill_mode && fill_used >= SLOTS);
+    if (!allowed) begin
+      verdict = DROP_NO_SOP;
+    end else if (fill_mode && fill_used >= SLOTS) begin
+      verdict = DROP_NO_SLOT;
+    end else begin
+      verdict = KEPT;
+    end
     if (allowed) begin
       model_in_packet[seg.channel] = !seg.eop;
     end
-    if (drop) begin
-      expected_drops++;
-    end else begin
+    if (verdict == KEPT) begin
       expect_segment(seg);
       fill_used++;
+    end else begin
+      expected_drops++;
     end
-    sent_count[seg.pool?CC_POOL_BASE+seg.channel : seg.channel]++;
+    sent_count[class_of(seg)]++;
+    return verdict;
   endfunction
 
-  task automatic send_segment(input segment_t seg, input int max_gap);
-    int start;
+  function automatic int note_for(input segment_t seg, input int verdict);
+    if (verdict != KEPT) begin
+      return NOTE_DROP;
+    end
+    if (seg.length == 0 && !seg.eop) begin
+      return NOTE_ZERO_FREE;
+    end
+    return NOTE_KEPT;
+  endfunction
+
+  task automatic send_segment_at(input segment_t seg, input int start, input int max_gap);
     int split;
-    model_first_piece(seg);
-    start = pick_start();
+    int verdict;
+    int note;
+    bit two_pieces;
+    verdict = model_first_piece(seg);
+    note = note_for(seg, verdict);
+    two_pieces = (start == 0 && seg.length > 0) || start + seg.length > FLIT_PAYLOAD_BYTES;
+    if (verdict == KEPT) begin
+      offset_hits[start == 0 ? LAST_OFFSET : start][two_pieces]++;
+      if (seg.length == 0) begin
+        zero_hits[seg.sop][seg.eop]++;
+      end
+    end else begin
+      drop_hits[verdict][two_pieces]++;
+      if (seg.pool) begin
+        drop_pool_hits++;
+      end
+    end
     if (start == 0 && seg.length > 0) begin
-      drive_piece(seg, 1'b1, 1'b0, 0, 0, 0);
+      drive_piece(seg, 1'b1, 1'b0, 0, 0, 0, note);
       idle_cycles($urandom_range(max_gap));
-      drive_piece(seg, 1'b0, 1'b1, 0, 0, seg.length);
+      drive_piece(seg, 1'b0, 1'b1, 0, 0, seg.length, note);
     end else if (start + seg.length > FLIT_PAYLOAD_BYTES) begin
       split = FLIT_PAYLOAD_BYTES - start;
-      drive_piece(seg, 1'b1, 1'b0, start, 0, split);
+      drive_piece(seg, 1'b1, 1'b0, start, 0, split, note);
       idle_cycles($urandom_range(max_gap));
-      drive_piece(seg, 1'b0, 1'b1, start, split, seg.length);
+      drive_piece(seg, 1'b0, 1'b1, start, split, seg.length, note);
     end else begin
-      drive_piece(seg, 1'b1, 1'b1, start, 0, seg.length);
+      drive_piece(seg, 1'b1, 1'b1, start, 0, seg.length, note);
     end
     idle_cycles($urandom_range(max_gap));
+  endtask
+
+  task automatic send_segment(input segment_t seg, input int max_gap);
+    send_segment_at(seg, pick_start(), max_gap);
   endtask
 
   // credit-obeying sender
@@ -376,7 +625,24 @@ module tb_rxbuf;
     return -1;
   endfunction
 
-  task automatic credit_traffic(input int segments, input int max_gap);
+  // waits for a credit on channel c and returns the pool bit to use
+  task automatic wait_credit(input int c, output bit pool);
+    int choice;
+    int waited;
+    waited = 0;
+    choice = credit_choice(c);
+    while (choice < 0 && waited < DRAIN_LIMIT) begin
+      idle_cycles(1);
+      waited++;
+      choice = credit_choice(c);
+    end
+    if (choice < 0) begin
+      fail($sformatf("port %0d: no credit came back", c));
+    end
+    pool = choice == 1;
+  endtask
+
+  task automatic credit_traffic(input int segments, input int max_gap, input int exclude);
     int sent;
     int c;
     int choice;
@@ -385,7 +651,7 @@ module tb_rxbuf;
     while (sent < segments) begin
       c = $urandom_range(CHANNELS - 1);
       choice = credit_choice(c);
-      if (choice < 0) begin
+      if (c == exclude || choice < 0) begin
         idle_cycles(1);
         continue;
       end
@@ -397,7 +663,7 @@ module tb_rxbuf;
   endtask
 
   // phase checks
-  task automatic wait_drained(input string phase, input int skip);
+  task automatic wait_drained(input string phase);
     int waited;
     bit busy;
     waited = 0;
@@ -406,7 +672,7 @@ module tb_rxbuf;
       waited++;
       busy = 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
-        if (c != skip && (expected[c].size() != 0 || tvalid[c])) begin
+        if (!stalled[c] && (expected[c].size() != 0 || tvalid[c])) begin
           busy = 1'b1;
         end
       end
@@ -422,7 +688,9 @@ module tb_rxbuf;
     idle_cycles(8);
   endtask
 
+  // every credit is back and stays put once the traffic has stopped
   task automatic check_credits(input string phase);
+    idle_cycles(2 * CREDIT_LIMIT);
     for (int k = 0; k < CLASSES; k++) begin
       if (int'(credit[k]) != (sent_count[k] & 8'hff)) begin
         fail($sformatf(
@@ -433,7 +701,7 @@ module tb_rxbuf;
       fail($sformatf("%s: %0d drops seen, %0d expected", phase, seen_drops, expected_drops));
     end
     for (int c = 0; c < CHANNELS; c++) begin
-      if (after_flush[c] && delivered_open[c]) begin
+      if (after_flush[c] && (delivered_open[c] || stale[c].size() != 0)) begin
         fail($sformatf("%s: port %0d never closed its packet after flush", phase, c));
       end
     end
@@ -454,9 +722,13 @@ module tb_rxbuf;
     @(negedge clk);
     flush <= 1'b0;
     for (int c = 0; c < CHANNELS; c++) begin
-      stale[c] = expected[c];
+      stale[c].delete();
+      if (flush_held[c]) begin
+        stale[c].push_back(expected[c][0]);
+      end
       expected[c].delete();
       after_flush[c] = 1'b1;
+      had_stale[c] = 1'b0;
       model_in_packet[c] = 1'b0;
       packet_left[c] = 0;
     end
@@ -466,9 +738,144 @@ module tb_rxbuf;
     fill_used = 0;
   endtask
 
+  // every data offset with and without a second piece, and zero-length
+  // segments in each sop and eop combination
+  task automatic offset_sweep();
+    segment_t seg;
+    int c;
+    int length;
+    bit pool;
+    c = $urandom_range(CHANNELS - 1);
+    for (int start = FIRST_OFFSET; start <= LAST_OFFSET; start++) begin
+      for (int two = 0; two < 2; two++) begin
+        c = (c + 1) % CHANNELS;
+        if (start == LAST_OFFSET) begin
+          length = two ? $urandom_range(SEG_MAX_BYTES, 1) : 0;
+        end else if (two) begin
+          length = $urandom_range(SEG_MAX_BYTES, FLIT_PAYLOAD_BYTES - start + 1);
+        end else if ($urandom_range(1)) begin
+          length = FLIT_PAYLOAD_BYTES - start;
+        end else begin
+          length = $urandom_range(FLIT_PAYLOAD_BYTES - start, 1);
+        end
+        wait_credit(c, pool);
+        seg = make_segment(c, 1'b0, length);
+        seg.pool = pool;
+        send_segment_at(seg, start == LAST_OFFSET ? 0 : start, 1);
+      end
+    end
+    for (int i = 0; i < 8; i++) begin
+      c = $urandom_range(CHANNELS - 1);
+      if (packet_left[c] != 0) begin
+        continue;
+      end
+      wait_credit(c, pool);
+      seg = make_directed(c, 1'b1, 1'b1, 0);
+      seg.pool = pool;
+      send_segment(seg, 1);
+      wait_credit(c, pool);
+      seg = make_directed(c, 1'b1, 1'b0, 0);
+      seg.pool = pool;
+      send_segment(seg, 1);
+      wait_credit(c, pool);
+      seg = make_directed(c, 1'b0, 1'b0, $urandom_range(SEG_MAX_BYTES, 1));
+      seg.pool = pool;
+      send_segment(seg, 1);
+      wait_credit(c, pool);
+      seg = make_directed(c, 1'b0, 1'b0, 0);
+      seg.pool = pool;
+      send_segment(seg, 1);
+      wait_credit(c, pool);
+      seg = make_directed(c, 1'b0, 1'b1, 0);
+      seg.pool = pool;
+      send_segment(seg, 1);
+    end
+  endtask
+
+  // segments without sop on channels outside a packet, in every piece shape
+  task automatic no_sop_drops();
+    segment_t seg;
+    int c;
+    int start;
+    int length;
+    bit pool;
+    for (int i = 0; i < 12; i++) begin
+      c = $urandom_range(CHANNELS - 1);
+      if (model_in_packet[c]) begin
+        continue;
+      end
+      wait_credit(c, pool);
+      start = $urandom_range(FLIT_PAYLOAD_BYTES - 1, FIRST_OFFSET);
+      case (i % 4)
+        0: length = $urandom_range(FLIT_PAYLOAD_BYTES - start, 1);
+        1: begin
+          start  = 0;
+          length = $urandom_range(SEG_MAX_BYTES, 1);
+        end
+        2: length = 0;
+        default: length = $urandom_range(SEG_MAX_BYTES, FLIT_PAYLOAD_BYTES - start + 1);
+      endcase
+      seg = make_directed(c, 1'b0, i % 3 == 0, length);
+      seg.pool = pool;
+      packet_left[c] = 0;
+      send_segment_at(seg, start, 2);
+    end
+  endtask
+
+  // A port with a backlog of full segments and a sink that is always ready.
+  // Seven beats in eight cycles is the rate of 56-byte segments with one
+  // lost cycle between them.
+  task automatic measure_rate(input string phase, input bit shared);
+    segment_t seg;
+    int port;
+    int window;
+    bit pool;
+    set_ready(20, 100);
+    port = $urandom_range(CHANNELS - 1);
+    stalled[port] = 1'b1;
+    for (int i = 0; i < RATE_SEGMENTS; i++) begin
+      wait_credit(port, pool);
+      seg = make_segment(port, 1'b0, SEG_MAX_BYTES);
+      seg.pool = pool;
+      send_segment(seg, 0);
+    end
+    rate_port = port;
+    rate_beats = 0;
+    stall_bursts = shared;
+    pace_rate = PACE_SHARED;
+    pace_budget = 0;
+    fork
+      if (shared) begin
+        credit_traffic(1500, 0, port);
+      end
+      begin
+        repeat (40) @(negedge clk);
+        ready_percent[port] = 100;
+        stalled[port] = 1'b0;
+      end
+    join
+    pace_rate = 0;
+    wait_drained(phase);
+    stall_bursts = 1'b0;
+    window = rate_last - rate_first + 1;
+    if (rate_beats != RATE_BEATS) begin
+      fail($sformatf("%s: port %0d delivered %0d of %0d backlog beats", phase, port, rate_beats,
+                     RATE_BEATS));
+    end else begin
+      $display("%s: port %0d took %0d beats in %0d cycles, %0.3f beats per cycle (at least 0.875)",
+               phase, port, rate_beats, window, real'(rate_beats) / real'(window));
+      if (8 * rate_beats < 7 * window) begin
+        fail($sformatf("%s: %0d beats in %0d cycles is below 7 in 8", phase, rate_beats, window));
+      end
+    end
+    rate_port = -1;
+    check_credits(phase);
+  endtask
+
   initial begin
     int seed;
     int port;
+    int start;
     segment_t seg;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -478,23 +885,53 @@ module tb_rxbuf;
     errors = 0;
     cycle = 0;
     beats_seen = 0;
-    close_beats = 0;
     expected_drops = 0;
     seen_drops = 0;
     fill_mode = 1'b0;
     fill_used = 0;
     latency_channel = -1;
     latency_seen = 0;
+    rate_port = -1;
+    rate_beats = 0;
+    pace_rate = 0;
+    pace_budget = 0;
+    stall_bursts = 1'b0;
+    settle = 1;
+    note_kind = NOTE_KEPT;
+    note_class = 0;
+    held_then_close = 0;
+    held_last_no_close = 0;
+    close_direct = 0;
+    drop_pool_hits = 0;
     for (int c = 0; c < CHANNELS; c++) begin
       packet_left[c] = 0;
       model_in_packet[c] = 1'b0;
       after_flush[c] = 1'b0;
+      had_stale[c] = 1'b0;
       delivered_open[c] = 1'b0;
       stalled[c] = 1'b0;
+      stall_left[c] = 0;
+      flush_held[c] = 1'b0;
       ready_percent[c] = 100;
     end
     for (int k = 0; k < CLASSES; k++) begin
       sent_count[k] = 0;
+      returned[k] = 0;
+      floor_count[k] = 0;
+      ceiling_count[k] = 0;
+      last_credit[k] = 0;
+    end
+    for (int d = 0; d <= LAST_OFFSET; d++) begin
+      offset_hits[d][0] = 0;
+      offset_hits[d][1] = 0;
+    end
+    for (int i = 0; i < 3; i++) begin
+      drop_hits[i][0] = 0;
+      drop_hits[i][1] = 0;
+    end
+    for (int i = 0; i < 2; i++) begin
+      zero_hits[i][0] = 0;
+      zero_hits[i][1] = 0;
     end
     rst_n = 1'b0;
     flush = 1'b0;
@@ -514,7 +951,7 @@ module tb_rxbuf;
     seg.eop = 1'b0;
     packet_left[3] = 0;
     send_segment(seg, 0);
-    wait_drained("no sop after reset", -1);
+    wait_drained("no sop after reset");
     check_credits("no sop after reset");
 
     // link to TVALID latency on an idle port
@@ -522,8 +959,9 @@ module tb_rxbuf;
     for (int i = 0; i < 8; i++) begin
       port = $urandom_range(CHANNELS - 1);
       seg  = make_segment(port, 1'b1, $urandom_range(SEG_MAX_BYTES, 1));
-      model_first_piece(seg);
-      drive_piece(seg, 1'b1, 1'b1, $urandom_range(FLIT_PAYLOAD_BYTES - seg.length), 0, seg.length);
+      void'(model_first_piece(seg));
+      drive_piece(seg, 1'b1, 1'b1, $urandom_range(FLIT_PAYLOAD_BYTES - seg.length), 0, seg.length,
+                  NOTE_KEPT);
       latency_channel = port;
       latency_seen = -1;
       @(posedge clk);
@@ -537,36 +975,54 @@ module tb_rxbuf;
              "port %0d: TVALID %0d cycles after the link", port, latency_seen - latency_start));
       end
       latency_channel = -1;
-      wait_drained("latency", -1);
+      wait_drained("latency");
     end
     check_credits("latency");
 
+    // every start offset, each with and without a second piece
+    set_ready(30, 100);
+    offset_sweep();
+    wait_drained("offsets");
+    check_credits("offsets");
+
+    // segments without sop outside a packet
+    set_ready(50, 100);
+    no_sop_drops();
+    wait_drained("no sop");
+    check_credits("no sop");
+
     // random traffic within credits
     set_ready(20, 100);
-    credit_traffic(3000, 2);
-    wait_drained("random", -1);
+    credit_traffic(3000, 2, -1);
+    wait_drained("random");
     check_credits("random");
 
     // back-to-back pieces with little backpressure, so ports contend for banks
     set_ready(90, 100);
-    credit_traffic(3000, 0);
-    wait_drained("busy", -1);
+    credit_traffic(3000, 0, -1);
+    wait_drained("busy");
     check_credits("busy");
 
     // one port stalled for good while the others run
     set_ready(50, 100);
     port = $urandom_range(CHANNELS - 1);
     stalled[port] = 1'b1;
-    credit_traffic(2000, 1);
-    wait_drained("stalled port", port);
+    credit_traffic(2000, 1, -1);
+    wait_drained("stalled port");
     if (expected[port].size() == 0) begin
       fail("stalled port: nothing was held back");
     end
     stalled[port] = 1'b0;
-    wait_drained("stalled port release", -1);
+    wait_drained("stalled port release");
     check_credits("stalled port");
 
-    // more segments than slots on one stalled channel
+    // one port with a backlog and a sink that is always ready, alone and
+    // with the other ports running under random stalls
+    measure_rate("rate alone", 1'b0);
+    measure_rate("rate shared", 1'b1);
+
+    // more segments than slots on one stalled channel, then whole packets
+    // on other channels while no slot is free
     set_ready(100, 100);
     port = $urandom_range(CHANNELS - 1);
     stalled[port] = 1'b1;
@@ -578,53 +1034,88 @@ module tb_rxbuf;
       packet_left[port] = 0;
       send_segment(seg, 0);
     end
+    for (int i = 0; i < 8; i++) begin
+      port = (port + 1) % CHANNELS;
+      if (i % 2 == 0) begin
+        seg = make_directed(port, 1'b1, 1'b1, SEG_MAX_BYTES);
+        start = (i % 4 == 0) ? 0 : $urandom_range(FLIT_PAYLOAD_BYTES - 1, FIRST_OFFSET);
+      end else begin
+        seg = make_directed(port, 1'b1, 1'b1, $urandom_range(8));
+        start = $urandom_range(FLIT_PAYLOAD_BYTES - 8, FIRST_OFFSET);
+      end
+      seg.pool = i % 3 == 1;
+      send_segment_at(seg, start, 1);
+    end
+    port = (port + CHANNELS - 8) % CHANNELS;
     fill_mode = 1'b0;
     idle_cycles(10);
     stalled[port] = 1'b0;
-    wait_drained("full", -1);
+    wait_drained("full");
     check_credits("full");
-    if (seen_drops < 7) begin
+    if (seen_drops < 15) begin
       fail("full: the overflow segments were not dropped");
     end
 
-    // flush with ports inside packets and a segment cut in two
+    // Flush with ports in four states: holding a beat inside a packet,
+    // drained inside a packet, holding the last beat of a packet, and at a
+    // packet boundary. One segment is cut in two by the flush.
     set_ready(30, 100);
-    credit_traffic(300, 1);
-    wait_drained("before flush", -1);
-    for (int c = 0; c < CHANNELS; c += 3) begin
-      stalled[c] = 1'b1;
-      seg = make_segment(c, 1'b0, $urandom_range(SEG_MAX_BYTES, 9));
-      seg.eop = 1'b0;
-      packet_left[c] = 2;
-      send_segment(seg, 0);
+    credit_traffic(300, 1, -1);
+    set_ready(100, 100);
+    wait_drained("before flush");
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (c % 4 == 1 || c % 4 == 2) begin
+        seg = make_directed(c, !model_in_packet[c], c % 4 == 2, $urandom_range(SEG_MAX_BYTES, 1));
+        send_segment(seg, 0);
+      end
+    end
+    wait_drained("flush setup");
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (c % 4 == 0 || c % 4 == 3) begin
+        stalled[c] = 1'b1;
+        if (c % 4 == 0) begin
+          seg = make_directed(c, !model_in_packet[c], 1'b0, $urandom_range(SEG_MAX_BYTES, 9));
+        end else begin
+          seg = make_directed(c, !model_in_packet[c], 1'b1, $urandom_range(8, 1));
+        end
+        send_segment(seg, 0);
+      end
     end
     idle_cycles(20);
+    port = 4 * $urandom_range(CHANNELS / 4 - 1) + 2;
+    seg  = make_directed(port, 1'b1, 1'b1, 40);
+    void'(model_first_piece(seg));
+    drive_piece(seg, 1'b1, 1'b0, FLIT_PAYLOAD_BYTES - 17, 0, 17, NOTE_KEPT);
+    apply_flush();
+    drive_piece(seg, 1'b0, 1'b1, FLIT_PAYLOAD_BYTES - 17, 17, 40, NOTE_KEPT);
+    idle_cycles(3);
     for (int c = 0; c < CHANNELS; c++) begin
       stalled[c] = 1'b0;
     end
-    port = $urandom_range(CHANNELS - 1);
-    seg  = make_segment(port, 1'b0, 40);
-    model_first_piece(seg);
-    drive_piece(seg, 1'b1, 1'b0, FLIT_PAYLOAD_BYTES - 17, 0, 17);
-    apply_flush();
-    drive_piece(seg, 1'b0, 1'b1, FLIT_PAYLOAD_BYTES - 17, 17, 40);
-    idle_cycles(3);
-    seg = make_segment(port, 1'b0, 12);
-    seg.sop = 1'b0;
-    packet_left[port] = 0;
+    seg = make_directed(port, 1'b0, 1'b1, 12);
     send_segment(seg, 0);
-    wait_drained("flush", -1);
+    wait_drained("flush");
     check_credits("flush");
-    if (close_beats < (CHANNELS + 2) / 3) begin
-      fail($sformatf("flush: %0d ports closed their packet", close_beats));
+    if (held_then_close < CHANNELS / 4 || close_direct < CHANNELS / 4
+        || held_last_no_close < CHANNELS / 4) begin
+      fail($sformatf(
+           "flush: %0d held and closed, %0d closed, %0d held a last beat, want %0d of each",
+           held_then_close,
+           close_direct,
+           held_last_no_close,
+           CHANNELS / 4
+           ));
     end
 
     // traffic resumes after the flush
     set_ready(10, 100);
-    credit_traffic(2000, 3);
-    wait_drained("after flush", -1);
+    stall_bursts = 1'b1;
+    credit_traffic(2000, 3, -1);
+    stall_bursts = 1'b0;
+    wait_drained("after flush");
     check_credits("after flush");
 
+    check_cases();
     if (errors == 0) begin
       $display("TEST PASSED");
       $finish;
@@ -632,6 +1123,44 @@ module tb_rxbuf;
       $fatal(1, "TEST FAILED with %0d errors", errors);
     end
   end
+
+  // every listed case must have happened
+  task automatic check_cases();
+    int missing;
+    missing = 0;
+    for (int d = FIRST_OFFSET; d <= LAST_OFFSET; d++) begin
+      for (int two = 0; two < 2; two++) begin
+        if (offset_hits[d][two] == 0) begin
+          missing++;
+          fail($sformatf("case: no kept segment at data offset %0d with %0d pieces", d, two + 1));
+        end
+      end
+    end
+    for (int sop = 0; sop < 2; sop++) begin
+      for (int eop = 0; eop < 2; eop++) begin
+        if (zero_hits[sop][eop] == 0) begin
+          fail($sformatf("case: no zero-length segment with sop %0d eop %0d", sop, eop));
+        end
+      end
+    end
+    if (drop_hits[DROP_NO_SOP][0] == 0 || drop_hits[DROP_NO_SOP][1] == 0) begin
+      fail("case: no drop without sop for one of the piece counts");
+    end
+    if (drop_hits[DROP_NO_SLOT][0] == 0 || drop_hits[DROP_NO_SLOT][1] == 0) begin
+      fail("case: no drop without a slot for one of the piece counts");
+    end
+    if (drop_pool_hits == 0) begin
+      fail("case: no drop on pool credit");
+    end
+    $display("cases: offsets 3 to 56 with one and two pieces%s", missing == 0 ? "" : " (incomplete)");
+    $display("cases: zero length sop/eop 00 %0d, 01 %0d, 10 %0d, 11 %0d", zero_hits[0][0],
+             zero_hits[0][1], zero_hits[1][0], zero_hits[1][1]);
+    $display("cases: drops without sop %0d+%0d, without slot %0d+%0d (one+two pieces), %0d on pool",
+             drop_hits[DROP_NO_SOP][0], drop_hits[DROP_NO_SOP][1], drop_hits[DROP_NO_SLOT][0],
+             drop_hits[DROP_NO_SLOT][1], drop_pool_hits);
+    $display("cases: flush closes %0d after a held beat, %0d direct, %0d held last beats",
+             held_then_close, close_direct, held_last_no_close);
+  endtask
 
   initial begin
     #50000000;
