@@ -281,8 +281,8 @@ module tb_rxbuf;
       end
     end
     while (drop_pulse_due.size() != 0 && drop_pulse_due[0] <= cycle) begin
-      fail($sformatf("no o_seg_drop pulse for the segment dropped at cycle %0d",
-                     drop_pulse_due[0] - 1));
+      fail($sformatf(
+           "no o_seg_drop pulse for the segment dropped at cycle %0d", drop_pulse_due[0] - 1));
       void'(drop_pulse_due.pop_front());
     end
     if (piece_valid && piece_first && note_kind == NOTE_DROP) begin
@@ -295,11 +295,10 @@ module tb_rxbuf;
     end
   endtask
 
-  // Every counter moves by one at most per cycle. A credit is due
-  // CREDIT_LIMIT cycles after a drop or a segment's last beat, and no
-  // counter runs ahead of the segments that can have been released. One
-  // segment per class may be released before its last beat is taken,
-  // because the beat waits in the output register.
+  // A credit is due CREDIT_LIMIT cycles after a drop or a segment's last
+  // beat. The bound above allows one release per class ahead of the
+  // handshake, because a segment is freed once its last beat lands in the
+  // output register.
   task automatic check_credit_timing();
     int moved;
     int step;
@@ -331,8 +330,8 @@ module tb_rxbuf;
     for (int k = 0; k < CLASSES; k++) begin
       step = (int'(credit[k]) - last_credit[k]) & 8'hff;
       if (step > 1) begin
-        fail($sformatf("credit class %0d moved from %0d to %0d in one cycle", k, last_credit[k],
-                       credit[k]));
+        fail($sformatf(
+             "credit class %0d moved from %0d to %0d in one cycle", k, last_credit[k], credit[k]));
       end
       if (step != 0) begin
         moved++;
@@ -353,8 +352,12 @@ module tb_rxbuf;
         floor_count[k] = returned[k];
       end
       if (returned[k] > ceiling_count[k] + 1) begin
-        fail($sformatf("credit class %0d: %0d returned, at most %0d released", k, returned[k],
-                       ceiling_count[k] + 1));
+        fail($sformatf(
+             "credit class %0d: %0d returned, at most %0d released",
+             k,
+             returned[k],
+             ceiling_count[k] + 1
+             ));
         ceiling_count[k] = returned[k];
       end
     end
@@ -470,12 +473,12 @@ module tb_rxbuf;
     repeat (count) begin
       @(negedge clk);
       piece_valid <= 1'b0;
-      piece_hdr   <= seg_hdr_t'($urandom);
+      piece_hdr <= seg_hdr_t'($urandom);
       piece_first <= 1'($urandom);
-      piece_last  <= 1'($urandom);
-      piece_mask  <= FLIT_PAYLOAD_BYTES'({$urandom, $urandom});
+      piece_last <= 1'($urandom);
+      piece_mask <= FLIT_PAYLOAD_BYTES'({$urandom, $urandom});
       piece_offset <= SEG_LEN_WIDTH'($urandom);
-      note_kind   <= NOTE_KEPT;
+      note_kind <= NOTE_KEPT;
       pace_budget = pace_budget + pace_rate > PACE_LIMIT ? PACE_LIMIT : pace_budget + pace_rate;
     end
   endtask
@@ -514,14 +517,14 @@ module tb_rxbuf;
 
     @(negedge clk);
     piece_valid <= 1'b1;
-    piece_hdr   <= hdr;
+    piece_hdr <= hdr;
     piece_first <= first;
-    piece_last  <= last;
-    piece_data  <= data;
-    piece_mask  <= mask;
+    piece_last <= last;
+    piece_data <= data;
+    piece_mask <= mask;
     piece_offset <= first ? SEG_LEN_WIDTH'(start) : '0;
-    note_kind   <= first ? note : NOTE_KEPT;
-    note_class  <= class_of(seg);
+    note_kind <= first ? note : NOTE_KEPT;
+    note_class <= class_of(seg);
   endtask
 
   // payload offset of the first data byte for a header at a random offset;
@@ -576,7 +579,7 @@ module tb_rxbuf;
     note = note_for(seg, verdict);
     two_pieces = (start == 0 && seg.length > 0) || start + seg.length > FLIT_PAYLOAD_BYTES;
     if (verdict == KEPT) begin
-      offset_hits[start == 0 ? LAST_OFFSET : start][two_pieces]++;
+      offset_hits[start==0?LAST_OFFSET : start][two_pieces]++;
       if (seg.length == 0) begin
         zero_hits[seg.sop][seg.eop]++;
       end
@@ -859,8 +862,8 @@ module tb_rxbuf;
     stall_bursts = 1'b0;
     window = rate_last - rate_first + 1;
     if (rate_beats != RATE_BEATS) begin
-      fail($sformatf("%s: port %0d delivered %0d of %0d backlog beats", phase, port, rate_beats,
-                     RATE_BEATS));
+      fail($sformatf(
+           "%s: port %0d delivered %0d of %0d backlog beats", phase, port, rate_beats, RATE_BEATS));
     end else begin
       $display("%s: port %0d took %0d beats in %0d cycles, %0.3f beats per cycle (at least 0.875)",
                phase, port, rate_beats, window, real'(rate_beats) / real'(window));
@@ -1037,10 +1040,10 @@ module tb_rxbuf;
     for (int i = 0; i < 8; i++) begin
       port = (port + 1) % CHANNELS;
       if (i % 2 == 0) begin
-        seg = make_directed(port, 1'b1, 1'b1, SEG_MAX_BYTES);
+        seg   = make_directed(port, 1'b1, 1'b1, SEG_MAX_BYTES);
         start = (i % 4 == 0) ? 0 : $urandom_range(FLIT_PAYLOAD_BYTES - 1, FIRST_OFFSET);
       end else begin
-        seg = make_directed(port, 1'b1, 1'b1, $urandom_range(8));
+        seg   = make_directed(port, 1'b1, 1'b1, $urandom_range(8));
         start = $urandom_range(FLIT_PAYLOAD_BYTES - 8, FIRST_OFFSET);
       end
       seg.pool = i % 3 == 1;
@@ -1152,7 +1155,8 @@ module tb_rxbuf;
     if (drop_pool_hits == 0) begin
       fail("case: no drop on pool credit");
     end
-    $display("cases: offsets 3 to 56 with one and two pieces%s", missing == 0 ? "" : " (incomplete)");
+    $display("cases: offsets 3 to 56 with one and two pieces%s",
+             missing == 0 ? "" : " (incomplete)");
     $display("cases: zero length sop/eop 00 %0d, 01 %0d, 10 %0d, 11 %0d", zero_hits[0][0],
              zero_hits[0][1], zero_hits[1][0], zero_hits[1][1]);
     $display("cases: drops without sop %0d+%0d, without slot %0d+%0d (one+two pieces), %0d on pool",
