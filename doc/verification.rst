@@ -488,6 +488,153 @@ Measurements
        sources start
      - at most 80 cycles
 
+RX buffer unit testbench
+------------------------
+
+``tb_rxbuf`` drives ``bl_rxbuf`` alone through its piece inputs, as
+``bl_flit_rx`` presents them, and checks the 16 egress ports, ``o_credit`` and
+``o_seg_drop`` against a model written from the RX buffer manual and the
+piece outputs of the receiver. It runs with ``make unit-rxbuf`` on every seed
+in ``dv/unit/rxbuf/seeds``, and a seed passes only when the binary prints
+``TEST PASSED`` and exits with status 0.
+
+The model keeps one queue of expected beats per channel. A kept segment adds
+its data as 8-byte beats with TKEEP set from byte 0 upward, TLAST on the last
+beat of an eop segment and the TUSER of the packet's sop segment on every
+beat. A zero-length segment with eop adds one beat with TKEEP zero and TLAST,
+and one without eop adds nothing. The model decides at the first piece
+whether a segment is kept: it needs sop or a channel inside a packet, and a
+free slot.
+
+Each segment header is placed at a random payload offset (one in ten at 53),
+so the data starts at any offset from 3 to 56, and a segment whose data
+crosses the end of the payload is driven as two pieces with idle cycles
+between them. Payload bytes outside the mask and every input in an idle
+cycle are random. Segments are placed one at a time rather than packed into
+flits, so the stability of ``i_piece_data`` across the pieces of one flit is
+not exercised. Outside the drop phases a sender model spends credits as the
+interface specification says (reservation 4, pool 64, cap 32).
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - when
+     - check
+   * - every beat taken
+     - data under TKEEP, TKEEP, TLAST and TUSER equal the head of the
+       channel's queue
+   * - every cycle
+     - a beat held with TVALID high and TREADY low does not change
+   * - every cycle
+     - ``o_seg_drop`` is high exactly one cycle after the first piece of a
+       dropped segment, and at no other time
+   * - every cycle
+     - each credit counter moves by at most one, and at most one counter
+       moves
+   * - every cycle
+     - a credit is on ``o_credit`` within 4 cycles of a drop's first piece
+       or of the handshake of a segment's last beat
+   * - every cycle
+     - no counter has returned more than its class's drops, zero-length
+       segments without eop and segments whose last beat was taken, plus one
+       (a segment is freed when its last beat lands in the output register)
+   * - after reset, and 3 cycles after a flush
+     - every counter reads zero
+   * - end of each phase
+     - every queue is empty, and 8 cycles later every counter equals the
+       segments sent on its class modulo 256 and the drops seen equal the
+       drops expected
+
+At a flush the beat in an output register (TVALID high and TREADY low at the
+flush edge) must still go out, and every other beat of the old queues is
+lost. A port whose last beat left a packet open must then give one
+TKEEP-zero TLAST beat, and a port at a packet boundary must give none.
+
+Phases
+~~~~~~
+
+Every seed runs these phases in order. TREADY is random per port and cycle
+at a rate drawn per port, and where stated a port also stalls for 10 to 100
+cycles with a chance of 1 in 200 per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - traffic
+   * - no sop after reset
+     - one segment without sop, dropped
+   * - latency
+     - eight segments on idle ports, TVALID at most 3 cycles after the link
+   * - offsets
+     - a segment at every data offset from 3 to 56, each with one piece and
+       with two (at 56 the one-piece segment is zero-length), then zero-length
+       segments with every combination of sop and eop
+   * - no sop
+     - segments without sop on channels outside a packet, with one piece, with
+       two, zero-length and with the header at offset 53
+   * - random
+     - 3,000 segments, TREADY 20% to 100%
+   * - busy
+     - 3,000 segments back to back, TREADY 90% to 100%
+   * - stalled port
+     - 2,000 segments with one port stalled, which must hold data while the
+       others drain
+   * - rate alone, rate shared
+     - 32 segments of 56 bytes on one stalled port, whose sink then becomes
+       always ready. In the shared run the other 15 ports get 1,500
+       segments paced at 19.6 payload bytes per cycle, with long stalls.
+   * - full
+     - 134 segments of 56 bytes on one stalled port and then 8 whole packets
+       on other ports, reserved and pool, with one piece and with two. The
+       first 128 are kept and the rest dropped.
+   * - flush
+     - a flush with four ports holding a beat inside a packet, four drained
+       inside a packet, four holding the last beat of a packet and four at a
+       packet boundary, and one segment cut between its pieces. The
+       continuation is ignored and a segment without sop is then dropped.
+   * - after flush
+     - 2,000 segments with long stalls, counters restarted at zero
+
+The shared rate run feeds the other ports at the link rate less the 8.4
+payload bytes per cycle that one beat per cycle of 56-byte segments needs.
+The measured port must take its 224 beats at 7 beats in 8 cycles or better,
+the rate of 56-byte segments with one lost cycle between them. The rate is
+counted from its first beat to its last.
+
+A seed also fails unless every one of these cases occurred: a kept segment at
+each data offset from 3 to 56 with one piece and with two, a kept zero-length
+segment with each combination of sop and eop, drops without sop and drops
+without a slot with one piece and with two, a drop on pool credit, and at
+the flush four ports of each kind that gives a close or holds a last beat.
+
+Results
+~~~~~~~
+
+Seeds 1 to 12 were run with the RX buffer as committed on this branch and
+with its RTL edits in progress. Every check passes except the shared rate,
+which fails on every seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - threshold
+     - seeds 1 to 12
+   * - rate alone
+     - 0.875 beats per cycle
+     - 224 beats in 226 cycles (0.991)
+   * - rate shared
+     - 0.875 beats per cycle
+     - 0.509 to 0.671
+
+In the shared run the measured port loses 5 to 16 cycles at most segment
+boundaries, which points at the fetch of its next segment waiting behind
+the other ports' fetches.
+
 Readings of the specification
 -----------------------------
 
