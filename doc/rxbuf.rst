@@ -149,11 +149,14 @@ holds more than one segment, one link read of the list head. One port per
 cycle is served, with rotating priority. A port fetches in the cycle its last
 beat is granted, or in the cycle that beat lands, or as soon as it has no
 segment, and the fetched segment loads in the cycle the beat lands. If the
-beat does not land, the fetch is discarded and repeated. The first beat of the
-next segment is requested in the cycle after the load, so a port loses one
-cycle between segments and sustains seven beats in eight cycles on segments of
-56 bytes. The grant enters the fetch arbiter in the same cycle, which makes
-the allocator, the fetch arbiter and the metadata read address one path.
+beat does not land, the fetch is discarded and repeated. In the cycle of the
+load, the first beat of the new segment is requested from the load bus rather
+than from the port's registers, so a port that takes every beat streams across
+segments at one beat per cycle. That request is speculative like any other
+(see below) and is discarded if the last beat of the old segment does not
+land. The grant enters the fetch arbiter in the same cycle, so the allocator,
+the fetch arbiter and the metadata read address form one path, and the
+metadata read data, the load bus and the allocator form another.
 
 Lanes
 ~~~~~

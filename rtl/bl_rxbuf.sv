@@ -91,7 +91,7 @@ module bl_rxbuf #(
 
   // segment fetch and load bus
   logic     [ NUM_CHANNELS-1:0]                    fetch_grant;
-  logic     [CHANNEL_WIDTH-1:0]                    fetch_rot_r;
+  logic     [ NUM_CHANNELS-1:0]                    fetch_after_r;
   logic                                            fetch_valid_r;
   slot_t                                           fetch_slot_r;
   meta_t                                           fetched;
@@ -293,14 +293,17 @@ module bl_rxbuf #(
   assign link_wr_en   = |port_link_write;
   assign link_wr_addr = port_tail[link_channel];
 
-  // segment fetch, one port per cycle
+  // segment fetch, one port per cycle, round robin from the last port served
   always_comb begin
     logic [NUM_CHANNELS-1:0] upper;
-    upper = port_fetch_req & ~((NUM_CHANNELS'(1) << fetch_rot_r) - 1'b1);
-    if (upper != '0) begin
-      fetch_grant = upper & (~upper + 1'b1);
-    end else begin
-      fetch_grant = port_fetch_req & (~port_fetch_req + 1'b1);
+    logic [NUM_CHANNELS-1:0] search;
+    logic seen;
+    upper  = port_fetch_req & fetch_after_r;
+    search = (upper != '0) ? upper : port_fetch_req;
+    seen   = 1'b0;
+    for (int p = 0; p < NUM_CHANNELS; p++) begin
+      fetch_grant[p] = search[p] && !seen;
+      seen = seen || search[p];
     end
   end
 
@@ -318,10 +321,14 @@ module bl_rxbuf #(
   always_ff @(posedge i_clk) begin
     fetch_slot_r <= meta_rd_addr;
     if (!i_rst_n) begin
-      fetch_rot_r   <= '0;
+      fetch_after_r <= '0;
       fetch_valid_r <= 1'b0;
     end else begin
-      fetch_rot_r   <= (32'(fetch_rot_r) == NUM_CHANNELS - 1) ? '0 : fetch_rot_r + 1'b1;
+      if (meta_rd_en) begin
+        for (int p = 0; p < NUM_CHANNELS; p++) begin
+          fetch_after_r[p] <= (fetch_grant & ((NUM_CHANNELS'(1) << p) - 1'b1)) != '0;
+        end
+      end
       fetch_valid_r <= meta_rd_en && !i_flush;
     end
   end
