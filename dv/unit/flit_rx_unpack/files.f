@@ -1,0 +1,1 @@
+tb_flit_rx_unpack.sv
