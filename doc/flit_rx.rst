@@ -329,7 +329,10 @@ chosen CRC errors, lost NAKs, corrupted ACK-only flits, bursts of three-piece
 flits and retrains. The testbench rebuilds every segment from the unrotated
 piece data and ``o_piece_offset``, compares it with the granted one, and
 checks the TIME fields against what was sent, with every assertion above on.
-The transmitter document lists the phases.
+The transmitter document lists the phases. ``make unit-flit_rx_unpack``
+drives the walk alone with random flits at the limit of the piece rule,
+tunnel and stream headers at every offset and malformed headers (see the
+verification document).
 
 Area and timing
 ---------------

@@ -715,3 +715,43 @@ tests, the rate sets, sparse sources, efficiency, both one-sided resets, the
 first cycle after reset, the registers, bit errors, a CRC error in a burst of
 three-piece flits and a forced retrain. ``make test`` runs it after ``make
 top``.
+
+Unit testbenches
+----------------
+
+Receiver segment walk
+~~~~~~~~~~~~~~~~~~~~~
+
+``tb_flit_rx_unpack`` drives ``bl_flit_rx_unpack`` alone in the timing of
+``bl_flit_rx``: a flit slot is two cycles, the flit register input changes
+after the beat 1 cycle (``i_flit_load``), and an accepted flit is committed in
+the cycle after. Its transmitter model builds DATA flits from random stream
+and tunnel segments under the piece rule (at most three pieces, and a piece
+debt that never passes one), continues a straddling segment at the start of
+the next flit, closes a flit with a padding header of random fields, and
+fills unused bytes with random data. The checks come from that model, not
+from the RTL.
+
+* Every segment arrives once and in order, with its header, the payload
+  offset of its first data byte (header offset plus three, or 0 for a header
+  at offset 53), and every data byte at payload position
+  ``(offset + k) mod 56``. No byte is delivered twice or past the length.
+* A tunnel segment arrives whole on ``o_tun_seg_*``, with bytes past its
+  length zero.
+* The count of ``o_proto_errors`` equals the number of malformed headers
+  sent (a stream length over 56, a channel of 18 to 30, a tunnel length over
+  12, a tunnel segment that ends past the flit), and each of them ends its
+  flit.
+* The run fails unless it sent stream and tunnel headers at every offset from
+  0 to 53, a continuation, a header at offset 53 with data, and a DATA flit
+  without pieces.
+
+The run has six phases of 6,000 slots: random gaps, flits back to back,
+mostly tunnel segments, mostly long segments (straddles), flits that start
+with padding, and malformed headers. ``make unit-flit_rx_unpack`` runs seeds 1
+to 4, and every receiver assertion, ``a_queue_overflow`` included, is on.
+Faults put into a copy of the unit (a walk cycle lost at each flit boundary,
+the tunnel length mask off by one, the malformed-length rule applied to
+padding, and offset 56 reported for a header at offset 53) were each caught
+on all four seeds. ``i_flush`` is held low here, and flush is covered by the
+top-level reset tests.
