@@ -488,18 +488,10 @@ module tb_rxbuf;
   // payload continue at offset 0 of the next flit.
   task automatic drive_piece(input segment_t seg, input bit first, input bit last, input int start,
                              input int from, input int to, input int note);
-    seg_hdr_t hdr;
     logic [FLIT_PAYLOAD_WIDTH-1:0] data;
     logic [FLIT_PAYLOAD_BYTES-1:0] mask;
     int index;
     int cost;
-    hdr = '0;
-    hdr.channel = 5'(seg.channel);
-    hdr.length = SEG_LEN_WIDTH'(seg.length);
-    hdr.sop = seg.sop;
-    hdr.eop = seg.eop;
-    hdr.tuser = seg.tuser;
-    hdr.pool = seg.pool;
     for (int k = 0; k < FLIT_PAYLOAD_BYTES; k++) begin
       index = (k - start + FLIT_PAYLOAD_BYTES) % FLIT_PAYLOAD_BYTES;
       mask[k] = index >= from && index < to;
@@ -515,9 +507,27 @@ module tb_rxbuf;
       pace_budget = pace_budget - cost + pace_rate;
     end
 
+    present_piece(seg, first, last, start, data, mask, note);
+  endtask
+
+  function automatic seg_hdr_t header_of(input segment_t seg);
+    seg_hdr_t hdr;
+    hdr = '0;
+    hdr.channel = 5'(seg.channel);
+    hdr.length = SEG_LEN_WIDTH'(seg.length);
+    hdr.sop = seg.sop;
+    hdr.eop = seg.eop;
+    hdr.tuser = seg.tuser;
+    hdr.pool = seg.pool;
+    return hdr;
+  endfunction
+
+  task automatic present_piece(input segment_t seg, input bit first, input bit last,
+                               input int start, input logic [FLIT_PAYLOAD_WIDTH-1:0] data,
+                               input logic [FLIT_PAYLOAD_BYTES-1:0] mask, input int note);
     @(negedge clk);
     piece_valid <= 1'b1;
-    piece_hdr <= hdr;
+    piece_hdr <= header_of(seg);
     piece_first <= first;
     piece_last <= last;
     piece_data <= data;
@@ -570,14 +580,8 @@ module tb_rxbuf;
     return NOTE_KEPT;
   endfunction
 
-  task automatic send_segment_at(input segment_t seg, input int start, input int max_gap);
-    int split;
-    int verdict;
-    int note;
-    bit two_pieces;
-    verdict = model_first_piece(seg);
-    note = note_for(seg, verdict);
-    two_pieces = (start == 0 && seg.length > 0) || start + seg.length > FLIT_PAYLOAD_BYTES;
+  function automatic void count_case(input segment_t seg, input int verdict, input int start,
+                                     input bit two_pieces);
     if (verdict == KEPT) begin
       offset_hits[start==0?LAST_OFFSET : start][two_pieces]++;
       if (seg.length == 0) begin
@@ -589,6 +593,17 @@ module tb_rxbuf;
         drop_pool_hits++;
       end
     end
+  endfunction
+
+  task automatic send_segment_at(input segment_t seg, input int start, input int max_gap);
+    int split;
+    int verdict;
+    int note;
+    bit two_pieces;
+    verdict = model_first_piece(seg);
+    note = note_for(seg, verdict);
+    two_pieces = (start == 0 && seg.length > 0) || start + seg.length > FLIT_PAYLOAD_BYTES;
+    count_case(seg, verdict, start, two_pieces);
     if (start == 0 && seg.length > 0) begin
       drive_piece(seg, 1'b1, 1'b0, 0, 0, 0, note);
       idle_cycles($urandom_range(max_gap));
@@ -662,6 +677,117 @@ module tb_rxbuf;
       seg.pool = choice == 1;
       send_segment(seg, max_gap);
       sent++;
+    end
+  endtask
+
+  // Segments packed into flits as the transmitter lays them out: headers at
+  // offsets 0 to 53, at most three pieces per flit, and every piece of a
+  // flit on consecutive cycles with the same i_piece_data.
+  task automatic packed_traffic(input int segments, input int max_gap);
+    segment_t seg;
+    segment_t carry_seg;
+    segment_t flit_seg[3];
+    bit flit_first[3];
+    bit flit_last[3];
+    int flit_start[3];
+    int flit_note[3];
+    logic [FLIT_PAYLOAD_BYTES-1:0] flit_mask[3];
+    logic [FLIT_PAYLOAD_WIDTH-1:0] payload;
+    logic [23:0] header_bits;
+    bit carry;
+    int carry_start;
+    int carry_note;
+    int sent;
+    int pieces;
+    int position;
+    int start;
+    int c;
+    int choice;
+    int verdict;
+    int split;
+    sent  = 0;
+    carry = 1'b0;
+    while (sent < segments || carry) begin
+      for (int k = 0; k < FLIT_PAYLOAD_BYTES; k++) begin
+        payload[k*8+:8] = 8'($urandom);
+      end
+      pieces   = 0;
+      position = 0;
+
+      // rest of the segment that straddled out of the previous flit
+      if (carry) begin
+        split = carry_start == 0 ? 0 : FLIT_PAYLOAD_BYTES - carry_start;
+        flit_mask[0] = '0;
+        for (int b = split; b < carry_seg.length; b++) begin
+          payload[(b-split)*8+:8] = carry_seg.bytes[b];
+          flit_mask[0][b-split]   = 1'b1;
+        end
+        flit_seg[0] = carry_seg;
+        flit_first[0] = 1'b0;
+        flit_last[0] = 1'b1;
+        flit_start[0] = carry_start;
+        flit_note[0] = carry_note;
+        position = carry_seg.length - split;
+        pieces = 1;
+        carry = 1'b0;
+      end
+
+      // new segments while the flit has room
+      while (pieces < 3 && position <= SEG_HDR_LAST_OFFSET && sent < segments
+             && !(pieces > 0 && $urandom_range(
+          7
+      ) == 0)) begin
+        choice = -1;
+        for (int tries = 0; tries < CHANNELS && choice < 0; tries++) begin
+          c = $urandom_range(CHANNELS - 1);
+          choice = credit_choice(c);
+        end
+        if (choice < 0) begin
+          break;
+        end
+        seg = make_segment(c, 1'b0, -1);
+        seg.pool = choice == 1;
+        start = position == SEG_HDR_LAST_OFFSET ? 0 : position + SEG_HDR_BYTES;
+        header_bits = 24'(header_of(seg));
+        for (int k = 0; k < SEG_HDR_BYTES; k++) begin
+          payload[(position+k)*8+:8] = header_bits[k*8+:8];
+        end
+        verdict = model_first_piece(seg);
+        flit_seg[pieces] = seg;
+        flit_first[pieces] = 1'b1;
+        flit_start[pieces] = start;
+        flit_note[pieces] = note_for(seg, verdict);
+        flit_mask[pieces] = '0;
+        if (start == 0 || start + seg.length > FLIT_PAYLOAD_BYTES) begin
+          split = start == 0 ? 0 : FLIT_PAYLOAD_BYTES - start;
+          for (int b = 0; b < split; b++) begin
+            payload[(start+b)*8+:8] = seg.bytes[b];
+            flit_mask[pieces][start+b] = 1'b1;
+          end
+          flit_last[pieces] = seg.length == 0;
+          carry = seg.length != 0;
+          carry_seg = seg;
+          carry_start = start;
+          carry_note = flit_note[pieces];
+          position = FLIT_PAYLOAD_BYTES;
+        end else begin
+          for (int b = 0; b < seg.length; b++) begin
+            payload[(start+b)*8+:8] = seg.bytes[b];
+            flit_mask[pieces][start+b] = 1'b1;
+          end
+          flit_last[pieces] = 1'b1;
+          position = start + seg.length;
+        end
+        count_case(seg, verdict, start, carry);
+        pieces++;
+        sent++;
+      end
+
+      for (int i = 0; i < pieces; i++) begin
+        present_piece(flit_seg[i], flit_first[i], flit_last[i], flit_start[i], payload,
+                      flit_mask[i], flit_note[i]);
+      end
+      idle_cycles((pieces < 2 ? 2 - pieces : 0) + $urandom_range(max_gap));
     end
   endtask
 
@@ -999,6 +1125,14 @@ module tb_rxbuf;
     credit_traffic(3000, 2, -1);
     wait_drained("random");
     check_credits("random");
+
+    // segments packed into flits, with long stalls
+    set_ready(20, 100);
+    stall_bursts = 1'b1;
+    packed_traffic(3000, 1);
+    stall_bursts = 1'b0;
+    wait_drained("packed");
+    check_credits("packed");
 
     // back-to-back pieces with little backpressure, so ports contend for banks
     set_ready(90, 100);
