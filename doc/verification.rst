@@ -510,10 +510,13 @@ Each segment header is placed at a random payload offset (one in ten at 53),
 so the data starts at any offset from 3 to 56, and a segment whose data
 crosses the end of the payload is driven as two pieces with idle cycles
 between them. Payload bytes outside the mask and every input in an idle
-cycle are random. Segments are placed one at a time rather than packed into
-flits, so the stability of ``i_piece_data`` across the pieces of one flit is
-not exercised. Outside the drop phases a sender model spends credits as the
-interface specification says (reservation 4, pool 64, cap 32).
+cycle are random. In most phases segments are placed one at a time, each in
+a payload of its own. The packed phase lays segments out as the transmitter
+does, with headers at offsets 0 to 53, padding where fewer than three bytes
+remain, at most three pieces per flit and early closes, and presents the
+pieces of a flit on consecutive cycles with the same ``i_piece_data``.
+Outside the drop phases a sender model spends credits as the interface
+specification says (reservation 4, pool 64, cap 32).
 
 Checks
 ~~~~~~
@@ -578,6 +581,8 @@ cycles with a chance of 1 in 200 per cycle.
        two, zero-length and with the header at offset 53
    * - random
      - 3,000 segments, TREADY 20% to 100%
+   * - packed
+     - 3,000 segments packed into flits, TREADY 20% to 100%, long stalls
    * - busy
      - 3,000 segments back to back, TREADY 90% to 100%
    * - stalled port
@@ -629,7 +634,7 @@ which fails on every seed.
      - 224 beats in 226 cycles (0.991)
    * - rate shared
      - 0.875 beats per cycle
-     - 0.509 to 0.671
+     - 0.488 to 0.770
 
 In the shared run the measured port loses 5 to 16 cycles at most segment
 boundaries, which points at the fetch of its next segment waiting behind

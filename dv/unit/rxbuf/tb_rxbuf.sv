@@ -695,6 +695,7 @@ module tb_rxbuf;
     logic [FLIT_PAYLOAD_WIDTH-1:0] payload;
     logic [23:0] header_bits;
     bit carry;
+    bit close_early;
     int carry_start;
     int carry_note;
     int sent;
@@ -733,10 +734,8 @@ module tb_rxbuf;
       end
 
       // new segments while the flit has room
-      while (pieces < 3 && position <= SEG_HDR_LAST_OFFSET && sent < segments
-             && !(pieces > 0 && $urandom_range(
-          7
-      ) == 0)) begin
+      close_early = 1'b0;
+      while (pieces < 3 && position <= SEG_HDR_LAST_OFFSET && sent < segments && !close_early) begin
         choice = -1;
         for (int tries = 0; tries < CHANNELS && choice < 0; tries++) begin
           c = $urandom_range(CHANNELS - 1);
@@ -781,6 +780,7 @@ module tb_rxbuf;
         count_case(seg, verdict, start, carry);
         pieces++;
         sent++;
+        close_early = $urandom_range(7) == 0;
       end
 
       for (int i = 0; i < pieces; i++) begin
