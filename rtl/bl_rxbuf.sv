@@ -115,6 +115,7 @@ module bl_rxbuf #(
   logic     [ NUM_CHANNELS-1:0]                    port_link_write;
   slot_t    [ NUM_CHANNELS-1:0]                    port_tail;
   logic     [ NUM_CHANNELS-1:0]                    port_fetch_req;
+  logic     [ NUM_CHANNELS-1:0]                    port_fetch_urgent;
   slot_t    [ NUM_CHANNELS-1:0]                    port_head;
   logic     [ NUM_CHANNELS-1:0]                    port_head_linked;
   logic     [ NUM_CHANNELS-1:0]                    port_req;
@@ -293,14 +294,20 @@ module bl_rxbuf #(
   assign link_wr_en   = |port_link_write;
   assign link_wr_addr = port_tail[link_channel];
 
-  // segment fetch, one port per cycle, round robin from the last port served
+  // Segment fetch, one port per cycle, round robin from the last port served.
+  // A port whose last beat is granted or landing goes first, so a streaming
+  // port does not wait behind idle ones. Ends are granted one per cycle, so
+  // at most two such ports meet.
   always_comb begin
     logic [NUM_CHANNELS-1:0] upper;
     logic [NUM_CHANNELS-1:0] search;
     logic seen;
     upper  = port_fetch_req & fetch_after_r;
     search = (upper != '0) ? upper : port_fetch_req;
-    seen   = 1'b0;
+    if (port_fetch_urgent != '0) begin
+      search = port_fetch_urgent;
+    end
+    seen = 1'b0;
     for (int p = 0; p < NUM_CHANNELS; p++) begin
       fetch_grant[p] = search[p] && !seen;
       seen = seen || search[p];
@@ -386,6 +393,7 @@ module bl_rxbuf #(
         .o_link_write   (port_link_write[p]),
         .o_tail         (port_tail[p]),
         .o_fetch_req    (port_fetch_req[p]),
+        .o_fetch_urgent (port_fetch_urgent[p]),
         .i_fetch        (fetch_grant[p]),
         .o_head         (port_head[p]),
         .o_head_linked  (port_head_linked[p]),

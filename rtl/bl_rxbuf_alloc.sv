@@ -207,7 +207,10 @@ module bl_rxbuf_alloc #(
     end
   end
 
-  // the next port to bind, round robin over requesting ports without a lane
+  // The next port to bind, round robin over requesting ports without a lane.
+  // A port whose next segment loads in this cycle goes first, because it has
+  // just given up its lane and would otherwise queue behind every other port
+  // at each segment.
   always_comb begin
     logic [NUM_PORTS-1:0] waiting;
     logic [NUM_PORTS-1:0] upper;
@@ -217,6 +220,9 @@ module bl_rxbuf_alloc #(
       upper[p] = waiting[p] && after_winner_r[p];
     end
     new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
+    if ((waiting & i_early) != '0) begin
+      new_pick = i_early;
+    end
     fresh = ((new_pick & i_early) != '0) ? early : request_of(new_pick, 1'b1);
     fresh_needs = fresh_needs_of(fresh.word, fresh.two);
     fresh_lane = '0;

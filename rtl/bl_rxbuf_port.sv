@@ -15,6 +15,7 @@ module bl_rxbuf_port #(
     output logic [SLOT_WIDTH-1:0] o_tail,
 
     output logic                  o_fetch_req,
+    output logic                  o_fetch_urgent,
     input  logic                  i_fetch,
     output logic [SLOT_WIDTH-1:0] o_head,
     output logic                  o_head_linked,
@@ -150,6 +151,7 @@ module bl_rxbuf_port #(
   // beat lands. It is discarded if the beat does not land.
   assign o_fetch_req = list_valid_r && !fetch_r && !i_flush
       && (!cur_valid_r || (i_grant && o_req_end) || (inflight && land_end && !kill_r));
+  assign o_fetch_urgent = o_fetch_req && cur_valid_r;
 
   assign head_load = commit || (append && !list_valid_r);
 
