@@ -121,6 +121,8 @@ module tb_rxbuf;
   int    ceiling_count[CLASSES];
   int    last_credit[CLASSES];
   int    settle;
+  int    reset_edges;
+  bit    release_with_piece;
   int    drop_pulse_due[$];
   credit_due_t credit_due[$];
   bit    flush_held[CHANNELS];
@@ -184,8 +186,34 @@ module tb_rxbuf;
           flush_held[c] = tvalid[c] && !tready[c];
         end
       end
+      reset_edges = 0;
+    end else begin
+      check_in_reset();
     end
   end
+
+  // The first edge in reset clears the output registers, so TVALID and
+  // o_seg_drop are checked from the second edge on.
+  task automatic check_in_reset();
+    reset_edges++;
+    if (reset_edges > 1) begin
+      if (tvalid != '0) begin
+        fail($sformatf("TVALID %h in reset", tvalid));
+      end
+      if (seg_drop) begin
+        fail("o_seg_drop in reset");
+      end
+    end
+    settle = 1;
+    credit_due.delete();
+    drop_pulse_due.delete();
+    for (int k = 0; k < CLASSES; k++) begin
+      returned[k] = 0;
+      floor_count[k] = 0;
+      ceiling_count[k] = 0;
+      last_credit[k] = 0;
+    end
+  endtask
 
   task automatic check_beat(input int c);
     beat_t got;
@@ -526,6 +554,10 @@ module tb_rxbuf;
                                input int start, input logic [FLIT_PAYLOAD_WIDTH-1:0] data,
                                input logic [FLIT_PAYLOAD_BYTES-1:0] mask, input int note);
     @(negedge clk);
+    if (release_with_piece) begin
+      rst_n <= 1'b1;
+      release_with_piece = 1'b0;
+    end
     piece_valid <= 1'b1;
     piece_hdr <= header_of(seg);
     piece_first <= first;
@@ -791,6 +823,42 @@ module tb_rxbuf;
     end
   endtask
 
+  // Reset in mid-traffic, with one segment cut between its pieces, and a
+  // first piece in the first cycle out of reset.
+  task automatic reset_in_traffic();
+    segment_t seg;
+    int port;
+    set_ready(30, 100);
+    credit_traffic(400, 0, -1);
+    port = $urandom_range(CHANNELS - 1);
+    seg  = make_directed(port, 1'b1, 1'b1, 40);
+    drive_piece(seg, 1'b1, 1'b0, FLIT_PAYLOAD_BYTES - 17, 0, 17, NOTE_KEPT);
+    @(negedge clk);
+    rst_n <= 1'b0;
+    piece_valid <= 1'b0;
+    for (int c = 0; c < CHANNELS; c++) begin
+      expected[c].delete();
+      stale[c].delete();
+      after_flush[c] = 1'b0;
+      delivered_open[c] = 1'b0;
+      model_in_packet[c] = 1'b0;
+      packet_left[c] = 0;
+    end
+    for (int k = 0; k < CLASSES; k++) begin
+      sent_count[k] = 0;
+    end
+    expected_drops = 0;
+    seen_drops = 0;
+    repeat (5) @(negedge clk);
+    release_with_piece = 1'b1;
+    seg = make_segment(port, 1'b1, $urandom_range(SEG_MAX_BYTES, 1));
+    send_segment(seg, 0);
+    if (release_with_piece) begin
+      fail("reset: the first piece was not in the first cycle out of reset");
+    end
+    credit_traffic(400, 1, -1);
+  endtask
+
   // phase checks
   task automatic wait_drained(input string phase);
     int waited;
@@ -928,11 +996,16 @@ module tb_rxbuf;
     int start;
     int length;
     bit pool;
+    for (c = 0; c < CHANNELS; c++) begin
+      if (model_in_packet[c]) begin
+        wait_credit(c, pool);
+        seg = make_directed(c, 1'b0, 1'b1, $urandom_range(SEG_MAX_BYTES));
+        seg.pool = pool;
+        send_segment(seg, 1);
+      end
+    end
     for (int i = 0; i < 12; i++) begin
       c = $urandom_range(CHANNELS - 1);
-      if (model_in_packet[c]) begin
-        continue;
-      end
       wait_credit(c, pool);
       start = $urandom_range(FLIT_PAYLOAD_BYTES - 1, FIRST_OFFSET);
       case (i % 4)
@@ -1026,6 +1099,8 @@ module tb_rxbuf;
     pace_budget = 0;
     stall_bursts = 1'b0;
     settle = 1;
+    reset_edges = 0;
+    release_with_piece = 1'b0;
     note_kind = NOTE_KEPT;
     note_class = 0;
     held_then_close = 0;
@@ -1251,6 +1326,11 @@ module tb_rxbuf;
     stall_bursts = 1'b0;
     wait_drained("after flush");
     check_credits("after flush");
+
+    // reset in mid-traffic
+    reset_in_traffic();
+    wait_drained("reset");
+    check_credits("reset");
 
     check_cases();
     if (errors == 0) begin
