@@ -146,7 +146,9 @@ per beat.
 
 A port fetches its next segment with one metadata read and, when the list
 holds more than one segment, one link read of the list head. One port per
-cycle is served, with rotating priority. A port fetches in the cycle its last
+cycle is served, round robin from the last port served, except that a port
+whose last beat is granted or landing goes first, so a streaming port does not
+wait behind idle ones. A port fetches in the cycle its last
 beat is granted, or in the cycle that beat lands, or as soon as it has no
 segment, and the fetched segment loads in the cycle the beat lands. If the
 beat does not land, the fetch is discarded and repeated. In the cycle of the
@@ -178,9 +180,11 @@ lane. A lane whose port does not request in a cycle is released, which covers
 a drop, a stall and the gap between segments. A lane is also released after
 it is granted the last beat of its segment.
 
-One new binding is made per cycle. The port is chosen round robin among the
-requesting ports without a lane whose banks are still free after the bound
-lanes, and it takes the lowest free lane. Its first beat reads its first word
+One new binding is made per cycle. The port is chosen round robin, from the
+last port bound, among the requesting ports without a lane whose banks are
+still free after the bound lanes, and it takes the lowest free lane. A port
+whose next segment loads in this cycle goes first, because it has just given
+up its lane. Its first beat reads its first word
 through a first-word path that all lanes share, and its second word through
 the lane. A beat with shift zero is read through the second-word path alone.
 
@@ -309,8 +313,8 @@ Area
 ----
 
 The figures below come from Yosys on the unit alone, with the RAMs and clock
-gates as black boxes. ``make cells UNIT=bl_rxbuf`` gives 26,459 generic cells
-and 3,226 flops. A mapping to the ASAP7 RVT slow-corner cells with the
+gates as black boxes. ``make cells UNIT=bl_rxbuf`` gives 26,776 generic cells
+and 3,248 flops. A mapping to the ASAP7 RVT slow-corner cells with the
 synthesis flow's ABC speed script at 2.5 ns gives the estimates in the table.
 On an earlier version of the unit that mapping came within 0.4% of the full
 flow. The unit has not been run through ``make synth`` in this form.
@@ -323,11 +327,11 @@ flow. The unit has not been run through ``make synth`` in this form.
      - flops
    * - one port (list, segment, output register of 77 bits and its 4-to-1
        lane select), 16 instances
-     - 459
+     - 464
      - 133
    * - allocator (bindings, grants, bank addresses, decoded lane selects)
-     - 3,201
-     - 323
+     - 3,630
+     - 334
    * - one lane (second-word select, kept word, merge, rotation), 4
        instances
      - 1,182
@@ -339,8 +343,8 @@ flow. The unit has not been run through ``make synth`` in this form.
      - 515
      - 256
    * - whole unit, flattened
-     - 16,429
-     - 3,226
+     - 16,960
+     - 3,248
 
 The plan's line for the unit is 5,500. The 16 output registers and their lane
 selects alone take about 4,600 cells, and the lanes need a 64-bit select from
