@@ -196,7 +196,11 @@ decoder into the 64-bit data path at about twice the cell count. The kept
 word is a 64-bit register clock gated by the lane's grant.
 
 At most one granted beat per cycle ends a segment, so at most one slot is
-released per cycle.
+released per cycle. A port alone takes a beat in every cycle. When many other
+ports are busy, its segment boundaries cost cycles, because its last beat, its
+fetch and its next binding each compete with theirs, and the unit testbench
+measures 0.56 to 0.73 beats per cycle for a backlogged port beside 15 busy
+ones.
 
 Output register
 ~~~~~~~~~~~~~~~
