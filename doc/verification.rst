@@ -551,6 +551,11 @@ Checks
        segments sent on its class modulo 256 and the drops seen equal the
        drops expected
 
+From the second clock edge of a reset on, TVALID and ``o_seg_drop`` must be
+low, and at the first edge out of reset every counter must read zero. A reset
+discards everything the unit held, so no beat from before it and no close
+beat may follow.
+
 At a flush the beat in an output register (TVALID high and TREADY low at the
 flush edge) must still go out, and every other beat of the old queues is
 lost. A port whose last beat left a packet open must then give one
@@ -603,6 +608,10 @@ cycles with a chance of 1 in 200 per cycle.
        continuation is ignored and a segment without sop is then dropped.
    * - after flush
      - 2,000 segments with long stalls, counters restarted at zero
+   * - reset
+     - a reset of 6 cycles in mid-traffic, just after the first piece of a
+       segment, then a first piece in the first cycle out of reset and 400
+       more segments
 
 The shared rate run feeds the other ports at the link rate less the 8.4
 payload bytes per cycle that one beat per cycle of 56-byte segments needs.
@@ -634,11 +643,11 @@ which fails on every seed.
      - 224 beats in 226 cycles (0.991)
    * - rate shared
      - 0.875 beats per cycle
-     - 0.488 to 0.770
+     - 0.570 to 0.845
 
-In the shared run the measured port loses 5 to 16 cycles at most segment
-boundaries, which points at the fetch of its next segment waiting behind
-the other ports' fetches.
+In the shared run the measured port loses cycles at segment boundaries,
+where its next segment and its next lane wait behind the other ports. The
+failure is a known issue of the RX buffer.
 
 Readings of the specification
 -----------------------------
