@@ -598,9 +598,13 @@ cycles with a chance of 1 in 200 per cycle.
        always ready. In the shared run the other 15 ports get 1,500
        segments paced at 19.6 payload bytes per cycle, with long stalls.
    * - full
-     - 134 segments of 56 bytes on one stalled port and then 8 whole packets
-       on other ports, reserved and pool, with one piece and with two. The
-       first 128 are kept and the rest dropped.
+     - two stalled ports open a packet, then 134 segments of 56 bytes go to a
+       third stalled port, so 126 are kept and the rest dropped. While no slot
+       is free, 8 whole packets on other ports (reserved and pool, one piece
+       and two) are dropped, and so are a middle segment and an eop segment
+       of the open packets. Once the ports drain, the first open packet must
+       end with its next eop segment and a segment without sop on the second
+       must be dropped.
    * - flush
      - a flush with four ports holding a beat inside a packet, four drained
        inside a packet, four holding the last beat of a packet and four at a

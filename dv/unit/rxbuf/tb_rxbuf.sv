@@ -1077,7 +1077,10 @@ module tb_rxbuf;
   initial begin
     int seed;
     int port;
+    int middle_port;
+    int end_port;
     int start;
+    bit pool;
     segment_t seg;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
@@ -1233,13 +1236,23 @@ module tb_rxbuf;
     measure_rate("rate alone", 1'b0);
     measure_rate("rate shared", 1'b1);
 
-    // more segments than slots on one stalled channel, then whole packets
-    // on other channels while no slot is free
+    // More segments than slots on one stalled channel, then whole packets on
+    // other channels while no slot is free. Two more stalled channels are
+    // inside a packet, and lose a middle and an eop segment for lack of a
+    // slot, which must leave their packet state as if the segments were kept.
     set_ready(100, 100);
     port = $urandom_range(CHANNELS - 1);
+    middle_port = (port + 9) % CHANNELS;
+    end_port = (port + 10) % CHANNELS;
     stalled[port] = 1'b1;
+    stalled[middle_port] = 1'b1;
+    stalled[end_port] = 1'b1;
     fill_mode = 1'b1;
     fill_used = 0;
+    seg = make_directed(middle_port, !model_in_packet[middle_port], 1'b0, SEG_MAX_BYTES);
+    send_segment(seg, 0);
+    seg = make_directed(end_port, !model_in_packet[end_port], 1'b0, SEG_MAX_BYTES);
+    send_segment(seg, 0);
     for (int i = 0; i < SLOTS + 6; i++) begin
       seg = make_segment(port, 1'b1, SEG_MAX_BYTES);
       seg.eop = 1'b1;
@@ -1259,12 +1272,27 @@ module tb_rxbuf;
       send_segment_at(seg, start, 1);
     end
     port = (port + CHANNELS - 8) % CHANNELS;
+    seg  = make_directed(middle_port, 1'b0, 1'b0, $urandom_range(SEG_MAX_BYTES, 1));
+    send_segment(seg, 1);
+    seg = make_directed(end_port, 1'b0, 1'b1, $urandom_range(SEG_MAX_BYTES, 1));
+    send_segment(seg, 1);
     fill_mode = 1'b0;
     idle_cycles(10);
     stalled[port] = 1'b0;
+    stalled[middle_port] = 1'b0;
+    stalled[end_port] = 1'b0;
+    wait_drained("full");
+    wait_credit(middle_port, pool);
+    seg = make_directed(middle_port, 1'b0, 1'b1, $urandom_range(SEG_MAX_BYTES, 1));
+    seg.pool = pool;
+    send_segment(seg, 1);
+    wait_credit(end_port, pool);
+    seg = make_directed(end_port, 1'b0, 1'b0, $urandom_range(SEG_MAX_BYTES, 1));
+    seg.pool = pool;
+    send_segment(seg, 1);
     wait_drained("full");
     check_credits("full");
-    if (seen_drops < 15) begin
+    if (seen_drops < 18) begin
       fail("full: the overflow segments were not dropped");
     end
 
