@@ -632,9 +632,10 @@ the flush four ports of each kind that gives a close or holds a last beat.
 Results
 ~~~~~~~
 
-Seeds 1 to 12 were run with the RX buffer as committed on this branch and
-with its RTL edits in progress. Every check passes except the shared rate,
-which fails on every seed.
+Seeds 1 to 12 were run on the RX buffer of this branch while it was still
+being reworked, last after its change that gives a streaming port's fetch
+priority over idle ports. Every check passes except the shared rate, which
+fails on every seed.
 
 .. list-table::
    :header-rows: 1
