@@ -192,8 +192,8 @@ module tb_rxbuf;
     end
   end
 
-  // The first edge in reset clears the output registers, so TVALID and
-  // o_seg_drop are checked from the second edge on.
+  // the first edge in reset clears the output registers, so TVALID and
+  // o_seg_drop are checked from the second edge on
   task automatic check_in_reset();
     reset_edges++;
     if (reset_edges > 1) begin
@@ -323,10 +323,9 @@ module tb_rxbuf;
     end
   endtask
 
-  // A credit is due CREDIT_LIMIT cycles after a drop or a segment's last
-  // beat. The bound above allows one release per class ahead of the
-  // handshake, because a segment is freed once its last beat lands in the
-  // output register.
+  // a credit is due CREDIT_LIMIT cycles after a drop or a segment's last
+  // beat, and one release per class may come before that beat's handshake,
+  // because a slot is freed when its last beat lands in the output register
   task automatic check_credit_timing();
     int moved;
     int step;
@@ -712,9 +711,8 @@ module tb_rxbuf;
     end
   endtask
 
-  // Segments packed into flits as the transmitter lays them out: headers at
-  // offsets 0 to 53, at most three pieces per flit, and every piece of a
-  // flit on consecutive cycles with the same i_piece_data.
+  // segments packed into flits as the transmitter lays them out, with the
+  // pieces of a flit on consecutive cycles and one payload
   task automatic packed_traffic(input int segments, input int max_gap);
     segment_t seg;
     segment_t carry_seg;
@@ -823,8 +821,7 @@ module tb_rxbuf;
     end
   endtask
 
-  // Reset in mid-traffic, with one segment cut between its pieces, and a
-  // first piece in the first cycle out of reset.
+  // reset in mid-traffic, then a first piece in the first cycle out of reset
   task automatic reset_in_traffic();
     segment_t seg;
     int port;
@@ -1024,9 +1021,8 @@ module tb_rxbuf;
     end
   endtask
 
-  // A port with a backlog of full segments and a sink that is always ready.
-  // Seven beats in eight cycles is the rate of 56-byte segments with one
-  // lost cycle between them.
+  // seven beats in eight cycles is the rate of 56-byte segments with one
+  // lost cycle between them
   task automatic measure_rate(input string phase, input bit shared);
     segment_t seg;
     int port;
@@ -1236,10 +1232,8 @@ module tb_rxbuf;
     measure_rate("rate alone", 1'b0);
     measure_rate("rate shared", 1'b1);
 
-    // More segments than slots on one stalled channel, then whole packets on
-    // other channels while no slot is free. Two more stalled channels are
-    // inside a packet, and lose a middle and an eop segment for lack of a
-    // slot, which must leave their packet state as if the segments were kept.
+    // fill every slot, then drop segments for lack of one. a dropped middle
+    // or eop segment leaves its packet state as if it had been kept
     set_ready(100, 100);
     port = $urandom_range(CHANNELS - 1);
     middle_port = (port + 9) % CHANNELS;
@@ -1296,9 +1290,8 @@ module tb_rxbuf;
       fail("full: the overflow segments were not dropped");
     end
 
-    // Flush with ports in four states: holding a beat inside a packet,
-    // drained inside a packet, holding the last beat of a packet, and at a
-    // packet boundary. One segment is cut in two by the flush.
+    // flush with ports holding a beat inside a packet, drained inside a
+    // packet, holding a last beat and at a packet boundary
     set_ready(30, 100);
     credit_traffic(300, 1, -1);
     set_ready(100, 100);
