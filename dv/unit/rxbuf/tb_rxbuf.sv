@@ -1021,8 +1021,8 @@ module tb_rxbuf;
     end
   endtask
 
-  // seven beats in eight cycles is the rate of 56-byte segments with one
-  // lost cycle between them
+  // one beat per cycle, with one cycle per 56-byte segment allowed for the
+  // change of segment
   task automatic measure_rate(input string phase, input bit shared);
     segment_t seg;
     int port;
