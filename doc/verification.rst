@@ -620,9 +620,9 @@ cycles with a chance of 1 in 200 per cycle.
 The shared rate run feeds the other ports at the link rate less the 8.4
 payload bytes per cycle that one beat per cycle of 56-byte segments needs.
 The measured port must take its 224 beats at 7 beats in 8 cycles or better.
-That is one beat per cycle, as the plan of record states for a port that
-takes every beat, with one cycle per 56-byte segment allowed for the change
-of segment. The rate is counted from its first beat to its last.
+That is the one beat per cycle that the RX buffer manual (Egress) gives a
+port that takes every beat, with one cycle per 56-byte segment allowed for
+the change of segment. The rate is counted from its first beat to its last.
 
 A seed also fails unless every one of these cases occurred: a kept segment at
 each data offset from 3 to 56 with one piece and with two, a kept zero-length
