@@ -46,6 +46,7 @@ module bl_rxbuf_alloc #(
 
   import bl_pkg::*;
 
+  localparam int unsigned PORT_WIDTH = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
   localparam logic [WORD_WIDTH-1:0] LAST_WORD = WORD_WIDTH'(NUM_BANKS - 1);
 
   // request of one port as seen by a lane
@@ -58,39 +59,39 @@ module bl_rxbuf_alloc #(
     logic [2:0] shift;
   } request_t;
 
-  logic     [NUM_PORTS-1:0]                 after_winner_r;
+  logic     [PORT_WIDTH-1:0]                 port_rot_r;
 
   // bindings
-  logic     [NUM_LANES-1:0]                 bound_r;
-  logic     [NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_r;
-  logic     [NUM_LANES-1:0]                 bound_nxt;
-  logic     [NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_nxt;
-  logic     [NUM_LANES-1:0][SLOT_WIDTH-1:0] bound_slot_r;
-  logic     [NUM_LANES-1:0][           2:0] bound_shift_r;
-  logic     [NUM_PORTS-1:0]                 bound_ports;
-  request_t [NUM_LANES-1:0]                 held;
-  logic     [NUM_LANES-1:0][ NUM_BANKS-1:0] held_needs;
-  logic     [NUM_LANES-1:0]                 held_grant;
-  logic     [NUM_LANES-1:0]                 lane_free;
-  logic     [NUM_BANKS-1:0]                 held_used;
-  logic                                     held_end;
-  logic     [NUM_PORTS-1:0]                 fits;
-  logic                                     early_fits;
-  request_t                                 early;
+  logic     [ NUM_LANES-1:0]                 bound_r;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_r;
+  logic     [ NUM_LANES-1:0]                 bound_nxt;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_nxt;
+  logic     [ NUM_LANES-1:0][SLOT_WIDTH-1:0] bound_slot_r;
+  logic     [ NUM_LANES-1:0][           2:0] bound_shift_r;
+  logic     [ NUM_PORTS-1:0]                 bound_ports;
+  request_t [ NUM_LANES-1:0]                 held;
+  logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] held_needs;
+  logic     [ NUM_LANES-1:0]                 held_grant;
+  logic     [ NUM_LANES-1:0]                 lane_free;
+  logic     [ NUM_BANKS-1:0]                 held_used;
+  logic                                      held_end;
+  logic     [ NUM_PORTS-1:0]                 fits;
+  logic                                      early_fits;
+  request_t                                  early;
 
   // new binding, at most one per cycle
-  logic     [NUM_PORTS-1:0]                 new_pick;
-  request_t                                 fresh;
-  logic     [NUM_BANKS-1:0]                 fresh_needs;
-  logic     [NUM_LANES-1:0]                 fresh_lane;
-  logic                                     fresh_grant;
+  logic     [ NUM_PORTS-1:0]                 new_pick;
+  request_t                                  fresh;
+  logic     [ NUM_BANKS-1:0]                 fresh_needs;
+  logic     [ NUM_LANES-1:0]                 fresh_lane;
+  logic                                      fresh_grant;
 
   // lanes in this cycle
-  logic     [NUM_LANES-1:0]                 lane_grant;
-  logic     [NUM_LANES-1:0][ NUM_PORTS-1:0] lane_port;
-  request_t [NUM_LANES-1:0]                 lane_request;
-  logic     [NUM_LANES-1:0][ NUM_BANKS-1:0] lane_needs;
-  logic     [NUM_LANES-1:0]                 lane_end;
+  logic     [ NUM_LANES-1:0]                 lane_grant;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] lane_port;
+  request_t [ NUM_LANES-1:0]                 lane_request;
+  logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] lane_needs;
+  logic     [ NUM_LANES-1:0]                 lane_end;
 
   function automatic logic [NUM_PORTS-1:0] first_one(input logic [NUM_PORTS-1:0] vector);
     logic seen;
@@ -138,14 +139,11 @@ module bl_rxbuf_alloc #(
     return bank_of(word) | second_of(word, two);
   endfunction
 
-  // ports above the last one to get a binding, searched first next time
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      after_winner_r <= '0;
-    end else if (fresh_grant) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        after_winner_r[p] <= (new_pick & ((NUM_PORTS'(1) << p) - 1'b1)) != '0;
-      end
+      port_rot_r <= '0;
+    end else begin
+      port_rot_r <= (32'(port_rot_r) == NUM_PORTS - 1) ? '0 : port_rot_r + 1'b1;
     end
   end
 
@@ -207,17 +205,19 @@ module bl_rxbuf_alloc #(
     end
   end
 
-  // The next port to bind, round robin over requesting ports without a lane.
-  // A port whose next segment loads in this cycle goes first, because it has
-  // just given up its lane and would otherwise queue behind every other port
-  // at each segment.
+  // The next port to bind, with a priority that rotates every cycle, over
+  // requesting ports without a lane. Rotating from the last winner instead
+  // lets later segments pass one that arrived first and lengthens the worst
+  // latency. A port whose next segment loads in this cycle goes first, because
+  // it has just given up its lane and would otherwise queue behind every other
+  // port at each segment.
   always_comb begin
     logic [NUM_PORTS-1:0] waiting;
     logic [NUM_PORTS-1:0] upper;
     upper   = '0;
     waiting = (i_req | i_early) & ~bound_ports & fits & {NUM_PORTS{!i_flush}};
     for (int p = 0; p < NUM_PORTS; p++) begin
-      upper[p] = waiting[p] && after_winner_r[p];
+      upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
     new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
     if ((waiting & i_early) != '0) begin
