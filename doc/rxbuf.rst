@@ -180,11 +180,12 @@ lane. A lane whose port does not request in a cycle is released, which covers
 a drop, a stall and the gap between segments. A lane is also released after
 it is granted the last beat of its segment.
 
-One new binding is made per cycle. The port is chosen round robin, from the
-last port bound, among the requesting ports without a lane whose banks are
-still free after the bound lanes, and it takes the lowest free lane. A port
-whose next segment loads in this cycle goes first, because it has just given
-up its lane. Its first beat reads its first word
+One new binding is made per cycle. The port is chosen with a priority that
+rotates every cycle, among the requesting ports without a lane whose banks
+are still free after the bound lanes, and it takes the lowest free lane. A
+rotation from the last port bound instead lets later segments pass one that
+arrived first, which lengthens the worst latency. A port whose next segment
+loads in this cycle goes first, because it has just given up its lane. Its first beat reads its first word
 through a first-word path that all lanes share, and its second word through
 the lane. A beat with shift zero is read through the second-word path alone.
 
@@ -199,8 +200,8 @@ At most one granted beat per cycle ends a segment, so at most one slot is
 released per cycle. A port alone takes a beat in every cycle. When many other
 ports are busy, its segment boundaries cost cycles, because its last beat, its
 fetch and its next binding each compete with theirs, and the unit testbench
-measures 0.56 to 0.73 beats per cycle for a backlogged port beside 15 busy
-ones.
+measures 0.54 to 0.80 beats per cycle for a backlogged port beside 15 busy
+ones (seeds 1 to 12).
 
 Output register
 ~~~~~~~~~~~~~~~
