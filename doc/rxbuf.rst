@@ -318,8 +318,8 @@ Area
 ----
 
 The figures below come from Yosys on the unit alone, with the RAMs and clock
-gates as black boxes. ``make cells UNIT=bl_rxbuf`` gives 26,776 generic cells
-and 3,248 flops. A mapping to the ASAP7 RVT slow-corner cells with the
+gates as black boxes. ``make cells UNIT=bl_rxbuf`` gives 26,731 generic cells
+and 3,237 flops. A mapping to the ASAP7 RVT slow-corner cells with the
 synthesis flow's ABC speed script at 2.5 ns gives the estimates in the table.
 On an earlier version of the unit that mapping came within 0.4% of the full
 flow. The unit has not been run through ``make synth`` in this form.
@@ -335,8 +335,8 @@ flow. The unit has not been run through ``make synth`` in this form.
      - 464
      - 133
    * - allocator (bindings, grants, bank addresses, decoded lane selects)
-     - 3,630
-     - 334
+     - 3,534
+     - 323
    * - one lane (second-word select, kept word, merge, rotation), 4
        instances
      - 1,182
@@ -348,8 +348,8 @@ flow. The unit has not been run through ``make synth`` in this form.
      - 515
      - 256
    * - whole unit, flattened
-     - 16,960
-     - 3,248
+     - 16,727
+     - 3,237
 
 The plan's line for the unit is 5,500. The 16 output registers and their lane
 selects alone take about 4,600 cells, and the lanes need a 64-bit select from
