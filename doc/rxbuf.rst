@@ -281,10 +281,10 @@ Verification
 ------------
 
 ``dv/unit/rxbuf/tb_rxbuf.sv`` drives pieces as ``bl_flit_rx`` does and checks
-the egress ports against a per-channel queue model written from the rules on
-this page. Each segment's header is placed at a random payload offset (one in
-ten at offset 53), so its data starts at any offset, and a segment that
-crosses the end of the payload is driven as two pieces. Bytes outside the
+every egress beat (data, TKEEP, TLAST and TUSER), the credit counters and the
+drop count against a per-channel queue model written from the rules on this
+page. Segment headers are placed at random payload offsets, a segment that
+crosses the end of the payload is driven as two pieces, and bytes outside the
 piece mask and all idle inputs are random. Each seed runs these phases:
 
 .. list-table::
@@ -292,27 +292,32 @@ piece mask and all idle inputs are random. Each seed runs these phases:
 
    * - phase
      - checks
-   * - segment without sop after reset
+   * - segment without sop after reset, and without sop outside a packet
      - dropped, credit returned
    * - link to TVALID on an idle port
      - at most 3 cycles
-   * - 3,000 random segments within credits (reservation 4, pool 64, cap 32),
-       random TREADY per port
-     - every byte, TKEEP, TLAST and TUSER, no drop, credit counters
-   * - the same back to back with little backpressure
-     - as above, with ports contending for lanes
-   * - the same with one port stalled for good
+   * - every start offset, with and without a second piece
+     - every beat
+   * - random traffic within credits, packed flits with long stalls, and
+       back-to-back pieces with little backpressure
+     - every beat, no drop, credit counters
+   * - one port stalled for good while the others run
      - every other port drains while the stalled port holds data
-   * - 134 segments on one stalled channel
-     - 128 kept, 6 dropped, credits of all 134 returned after release
-   * - flush with several ports inside a packet and a segment cut in two
-     - old beats, then one TKEEP-zero TLAST beat, continuation piece ignored,
-       segment without sop dropped
-   * - 2,000 random segments after the flush
-     - as the random phase, counters restarted at zero
+   * - a backlogged port with a sink that is always ready, alone and beside
+       15 busy ports
+     - at least 7 beats in 8 cycles
+   * - every slot filled, then segments dropped for lack of one
+     - drops counted, packet state kept, credits of every segment returned
+   * - flush with ports inside a packet, holding a last beat and at a packet
+       boundary, then traffic again
+     - old beats, one TKEEP-zero TLAST beat where a packet was open,
+       counters restarted at zero
+   * - reset in mid-traffic
+     - nothing left over, counters at zero
 
 The testbench runs with ``make unit-rxbuf`` on the seeds in
-``dv/unit/rxbuf/seeds``. It does not measure per-port throughput.
+``dv/unit/rxbuf/seeds``. The port beside 15 busy ports reaches only 0.54 to
+0.80 beats per cycle (see Lanes), so that phase fails on every seed.
 
 Area
 ----
