@@ -312,8 +312,9 @@ piece mask and all idle inputs are random. Each seed runs these phases:
        boundary, then traffic again
      - old beats, one TKEEP-zero TLAST beat where a packet was open,
        counters restarted at zero
-   * - reset in mid-traffic
-     - nothing left over, counters at zero
+   * - reset in mid-traffic, a piece in the first cycle after it, then
+       traffic again
+     - no old beat comes out, the new traffic and counters start from zero
 
 The testbench runs with ``make unit-rxbuf`` on the seeds in
 ``dv/unit/rxbuf/seeds``. The port beside 15 busy ports reaches only 0.54 to
