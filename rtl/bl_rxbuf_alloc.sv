@@ -1,111 +1,377 @@
 module bl_rxbuf_alloc #(
     parameter  int unsigned NUM_PORTS  = bl_pkg::NUM_CHANNELS,
-    parameter  int unsigned NUM_BANKS  = bl_pkg::RXBUF_DATA_BANKS,
-    parameter  int unsigned NUM_LANES  = bl_pkg::EGRESS_LANES,
-    localparam int unsigned BANK_WIDTH = $clog2(NUM_BANKS)
+    parameter  int unsigned RX_SLOTS   = bl_pkg::RX_SLOTS,
+    localparam int unsigned NUM_BANKS  = bl_pkg::RXBUF_DATA_BANKS,
+    localparam int unsigned NUM_LANES  = bl_pkg::EGRESS_LANES,
+    localparam int unsigned SLOT_WIDTH = $clog2(RX_SLOTS),
+    localparam int unsigned WORD_WIDTH = $clog2(NUM_BANKS),
+    localparam int unsigned WORD_BYTES = bl_pkg::AXIS_KEEP_WIDTH
 ) (
     input logic i_clk,
     input logic i_rst_n,
+    input logic i_flush,
 
     input  logic [NUM_PORTS-1:0]                 i_req,
-    input  logic [NUM_PORTS-1:0][BANK_WIDTH-1:0] i_bank,
+    input  logic [NUM_PORTS-1:0][WORD_WIDTH-1:0] i_word,
+    input  logic [NUM_PORTS-1:0]                 i_two,
+    input  logic [NUM_PORTS-1:0]                 i_end,
+    input  logic [NUM_PORTS-1:0][SLOT_WIDTH-1:0] i_slot,
+    input  logic [NUM_PORTS-1:0][           2:0] i_shift,
+    input  logic                                 i_end_block,
     output logic [NUM_PORTS-1:0]                 o_grant,
-    output logic [NUM_BANKS-1:0]                 o_bank_grant,
-    output logic [NUM_BANKS-1:0][ NUM_PORTS-1:0] o_bank_port,
-    output logic [NUM_LANES-1:0][ NUM_BANKS-1:0] o_lane_bank,
 
-    input  logic [NUM_PORTS-1:0] i_start_req,
-    output logic [NUM_PORTS-1:0] o_start_grant
+    input logic [ NUM_PORTS-1:0] i_early,
+    input logic [WORD_WIDTH-1:0] i_early_word,
+    input logic                  i_early_two,
+    input logic                  i_early_end,
+    input logic [SLOT_WIDTH-1:0] i_early_slot,
+    input logic [           2:0] i_early_shift,
+
+    output logic [NUM_BANKS-1:0]                 o_bank_rd_en,
+    output logic [NUM_BANKS-1:0][SLOT_WIDTH-1:0] o_bank_rd_addr,
+
+    output logic [NUM_LANES-1:0][ NUM_PORTS-1:0] o_lane_port,
+    output logic [NUM_LANES-1:0]                 o_lane_active,
+    output logic [NUM_LANES-1:0][ NUM_BANKS-1:0] o_lane_second_bank,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_fresh,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_carry,
+    output logic [NUM_LANES-1:0][WORD_BYTES-1:0] o_lane_from_second,
+    output logic [NUM_LANES-1:0][           5:0] o_lane_stage,
+    output logic [NUM_BANKS-1:0]                 o_fresh_bank,
+
+    output logic                  o_end_valid,
+    output logic [ NUM_PORTS-1:0] o_end_port,
+    output logic [SLOT_WIDTH-1:0] o_end_slot
 );
 
   import bl_pkg::*;
 
   localparam int unsigned PORT_WIDTH = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
-  localparam int unsigned LANE_WIDTH = $clog2(NUM_LANES);
-  localparam int unsigned LANE_COUNT_WIDTH = $clog2(NUM_LANES + 1);
+  localparam logic [WORD_WIDTH-1:0] LAST_WORD = WORD_WIDTH'(NUM_BANKS - 1);
 
-  logic [PORT_WIDTH-1:0]                port_rot_r;
-  logic [BANK_WIDTH-1:0]                bank_rot_r;
-  logic [ NUM_BANKS-1:0][NUM_PORTS-1:0] bank_req;
-  logic [ NUM_BANKS-1:0][NUM_PORTS-1:0] bank_winner;
-  logic [ NUM_BANKS-1:0]                bank_busy;
+  // request of one port as seen by a lane
+  typedef struct packed {
+    logic valid;
+    logic [WORD_WIDTH-1:0] word;
+    logic two;
+    logic is_end;
+    logic [SLOT_WIDTH-1:0] slot;
+    logic [2:0] shift;
+  } request_t;
 
-  // round-robin pick starting at the rotating pointer
-  function automatic logic [NUM_PORTS-1:0] rr_pick(input logic [NUM_PORTS-1:0] req,
-                                                   input logic [PORT_WIDTH-1:0] rot);
-    logic [NUM_PORTS-1:0] upper;
-    upper = req & ~((NUM_PORTS'(1) << rot) - 1'b1);
-    if (upper != '0) begin
-      return upper & (~upper + 1'b1);
+  logic     [PORT_WIDTH-1:0]                 port_rot_r;
+
+  // bindings
+  logic     [ NUM_LANES-1:0]                 bound_r;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_r;
+  logic     [ NUM_LANES-1:0]                 bound_nxt;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_nxt;
+  logic     [ NUM_LANES-1:0][SLOT_WIDTH-1:0] bound_slot_r;
+  logic     [ NUM_LANES-1:0][           2:0] bound_shift_r;
+  logic     [ NUM_PORTS-1:0]                 bound_ports;
+  request_t [ NUM_LANES-1:0]                 held;
+  logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] held_needs;
+  logic     [ NUM_LANES-1:0]                 held_grant;
+  logic     [ NUM_LANES-1:0]                 lane_free;
+  logic     [ NUM_BANKS-1:0]                 held_used;
+  logic                                      held_end;
+  logic     [ NUM_PORTS-1:0]                 fits;
+  logic                                      early_fits;
+  request_t                                  early;
+
+  // new binding, at most one per cycle
+  logic     [ NUM_PORTS-1:0]                 new_pick;
+  request_t                                  fresh;
+  logic     [ NUM_BANKS-1:0]                 fresh_needs;
+  logic     [ NUM_LANES-1:0]                 fresh_lane;
+  logic                                      fresh_grant;
+
+  // lanes in this cycle
+  logic     [ NUM_LANES-1:0]                 lane_grant;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] lane_port;
+  request_t [ NUM_LANES-1:0]                 lane_request;
+  logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] lane_needs;
+  logic     [ NUM_LANES-1:0]                 lane_end;
+
+  function automatic logic [NUM_PORTS-1:0] first_one(input logic [NUM_PORTS-1:0] vector);
+    logic seen;
+    seen = 1'b0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      first_one[p] = vector[p] && !seen;
+      seen = seen || vector[p];
     end
-    return req & (~req + 1'b1);
   endfunction
 
-  // rotating pointers
+  // the slot and shift of a bound port are taken from the lane's own copy
+  function automatic request_t request_of(input logic [NUM_PORTS-1:0] port, input logic full);
+    request_t request;
+    request = '0;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      if (port[p]) begin
+        request.valid  = request.valid | i_req[p];
+        request.word   = request.word | i_word[p];
+        request.two    = request.two | i_two[p];
+        request.is_end = request.is_end | i_end[p];
+        if (full) begin
+          request.slot  = request.slot | i_slot[p];
+          request.shift = request.shift | i_shift[p];
+        end
+      end
+    end
+    return request;
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] bank_of(input logic [WORD_WIDTH-1:0] word);
+    logic [NUM_BANKS-1:0] bank;
+    bank = '0;
+    bank[word] = 1'b1;
+    return bank;
+  endfunction
+
+  function automatic logic [NUM_BANKS-1:0] second_of(input logic [WORD_WIDTH-1:0] word,
+                                                     input logic two);
+    return two ? bank_of((word == LAST_WORD) ? '0 : word + 1'b1) : '0;
+  endfunction
+
+  // banks of a beat read without a kept word
+  function automatic logic [NUM_BANKS-1:0] fresh_needs_of(input logic [WORD_WIDTH-1:0] word,
+                                                          input logic two);
+    return bank_of(word) | second_of(word, two);
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_rot_r <= '0;
-      bank_rot_r <= '0;
     end else begin
       port_rot_r <= (32'(port_rot_r) == NUM_PORTS - 1) ? '0 : port_rot_r + 1'b1;
-      bank_rot_r <= (32'(bank_rot_r) == NUM_BANKS - 1) ? '0 : bank_rot_r + 1'b1;
     end
   end
 
-  // one port per bank
+  // A bound lane serves its port for the rest of a segment and keeps the
+  // second word of each beat, which is the first word of the next beat. A
+  // continuing beat then reads one bank: its second word, or its only word
+  // when the shift is zero.
   always_comb begin
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      for (int p = 0; p < NUM_PORTS; p++) begin
-        bank_req[b][p] = i_req[p] && 32'(i_bank[p]) == b;
-      end
-      bank_winner[b] = rr_pick(bank_req[b], port_rot_r);
-      bank_busy[b]   = |bank_req[b];
+    bound_ports = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      held[l] = request_of(bound_port_r[l], 1'b0);
+      held[l].valid = held[l].valid && bound_r[l] && !i_flush;
+      held[l].slot = bound_slot_r[l];
+      held[l].shift = bound_shift_r[l];
+      held_needs[l] = second_of(held[l].word, held[l].two) |
+          ((held[l].shift == '0) ? bank_of(held[l].word) : '0);
+      lane_free[l] = !held[l].valid;
+      bound_ports = bound_ports | (bound_r[l] ? bound_port_r[l] : '0);
     end
   end
 
-  // first banks in rotating order get the lanes
+  // Bound lanes go first, lowest lane first. Two bound ports collide only
+  // while they are at the same word, and the one that wins moves on, so a
+  // fixed order cannot starve a lane. At most one granted beat ends a
+  // segment, so one slot is released per cycle.
   always_comb begin
-    logic [LANE_COUNT_WIDTH-1:0] lanes_used;
-    int unsigned bank;
-    lanes_used   = '0;
-    o_bank_grant = '0;
-    o_lane_bank  = '0;
-    for (int unsigned i = 0; i < NUM_BANKS; i++) begin
-      bank = 32'(bank_rot_r) + i;
-      if (bank >= NUM_BANKS) begin
-        bank = bank - NUM_BANKS;
-      end
-      if (bank_busy[bank] && 32'(lanes_used) < NUM_LANES) begin
-        o_bank_grant[bank] = 1'b1;
-        o_lane_bank[LANE_WIDTH'(lanes_used)][bank] = 1'b1;
-        lanes_used = lanes_used + 1'b1;
+    held_used  = '0;
+    held_end   = i_end_block;
+    held_grant = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (held[l].valid && (held_needs[l] & held_used) == '0 && !(held[l].is_end && held_end)) begin
+        held_grant[l] = 1'b1;
+        held_used = held_used | held_needs[l];
+        held_end = held_end | held[l].is_end;
       end
     end
   end
+
+  // The new binding goes to a waiting port whose banks are still free, round
+  // robin. Checking the fit per port rather than after the pick keeps a lane
+  // from idling behind a port that collides.
+  // The first beat of a segment that loads in this cycle is requested from the
+  // load bus, so a port streams across segments without a gap. At most one
+  // port loads per cycle.
+  always_comb begin
+    early.valid = 1'b1;
+    early.word = i_early_word;
+    early.two = i_early_two;
+    early.is_end = i_early_end;
+    early.slot = i_early_slot;
+    early.shift = i_early_shift;
+    early_fits = (fresh_needs_of(i_early_word, i_early_two) & held_used) == '0 &&
+        !(i_early_end && held_end);
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      fits[p] = (fresh_needs_of(i_word[p], i_two[p]) & held_used) == '0 && !(i_end[p] && held_end);
+      if (i_early[p]) begin
+        fits[p] = early_fits;
+      end
+    end
+  end
+
+  // The next port to bind, with a priority that rotates every cycle, over
+  // requesting ports without a lane. Rotating from the last winner instead
+  // lets later segments pass one that arrived first and lengthens the worst
+  // latency. A port whose next segment loads in this cycle goes first, because
+  // it has just given up its lane and would otherwise queue behind every other
+  // port at each segment.
+  always_comb begin
+    logic [NUM_PORTS-1:0] waiting;
+    logic [NUM_PORTS-1:0] upper;
+    upper   = '0;
+    waiting = (i_req | i_early) & ~bound_ports & fits & {NUM_PORTS{!i_flush}};
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      upper[p] = waiting[p] && 32'(port_rot_r) <= p;
+    end
+    new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
+    if ((waiting & i_early) != '0) begin
+      new_pick = i_early;
+    end
+    fresh = ((new_pick & i_early) != '0) ? early : request_of(new_pick, 1'b1);
+    fresh_needs = fresh_needs_of(fresh.word, fresh.two);
+    fresh_lane = '0;
+    for (int l = NUM_LANES - 1; l >= 0; l--) begin
+      if (lane_free[l]) begin
+        fresh_lane = '0;
+        fresh_lane[l] = 1'b1;
+      end
+    end
+  end
+
+  assign fresh_grant = (new_pick != '0) && (lane_free != '0);
 
   always_comb begin
     o_grant = '0;
-    for (int b = 0; b < NUM_BANKS; b++) begin
-      o_bank_port[b] = o_bank_grant[b] ? bank_winner[b] : '0;
-      o_grant = o_grant | o_bank_port[b];
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lane_grant[l] = held_grant[l] || (fresh_grant && fresh_lane[l]);
+      lane_port[l]  = '0;
+      if (held_grant[l]) begin
+        lane_port[l] = bound_port_r[l];
+      end else if (fresh_grant && fresh_lane[l]) begin
+        lane_port[l] = new_pick;
+      end
+      lane_request[l] = held_grant[l] ? held[l] : fresh;
+      lane_needs[l] = held_grant[l] ? held_needs[l] : fresh_needs;
+      lane_end[l] = lane_grant[l] && lane_request[l].is_end;
+      o_grant = o_grant | lane_port[l];
     end
   end
 
-  assign o_start_grant = rr_pick(i_start_req, port_rot_r);
+  // binding state
+  always_comb begin
+    for (int l = 0; l < NUM_LANES; l++) begin
+      bound_nxt[l] = held[l].valid && !(held_grant[l] && held[l].is_end);
+      bound_port_nxt[l] = bound_port_r[l];
+      if (fresh_grant && fresh_lane[l]) begin
+        bound_nxt[l] = !fresh.is_end;
+        bound_port_nxt[l] = new_pick;
+      end
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    bound_port_r <= bound_port_nxt;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (fresh_grant && fresh_lane[l]) begin
+        bound_slot_r[l]  <= fresh.slot;
+        bound_shift_r[l] <= fresh.shift;
+      end
+    end
+    if (!i_rst_n || i_flush) begin
+      bound_r <= '0;
+    end else begin
+      bound_r <= bound_nxt;
+    end
+  end
+
+  // bank reads
+  always_comb begin
+    o_bank_rd_en   = '0;
+    o_bank_rd_addr = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      for (int b = 0; b < NUM_BANKS; b++) begin
+        if (lane_grant[l] && lane_needs[l][b]) begin
+          o_bank_rd_en[b]   = 1'b1;
+          o_bank_rd_addr[b] = o_bank_rd_addr[b] | lane_request[l].slot;
+        end
+      end
+    end
+  end
+
+  // end of segment
+  always_comb begin
+    o_end_valid = 1'b0;
+    o_end_port  = '0;
+    o_end_slot  = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (lane_end[l]) begin
+        o_end_valid = 1'b1;
+        o_end_port  = o_end_port | lane_port[l];
+        o_end_slot  = o_end_slot | lane_request[l].slot;
+      end
+    end
+  end
+
+  // Lane selects for the read data, decoded here so the lanes get them from
+  // flops. A beat with shift zero is its first word alone, read through the
+  // second-word path. Only the new binding reads a first word from a bank,
+  // so the lanes share one first-word path.
+  always_ff @(posedge i_clk) begin
+    o_fresh_bank <= (fresh.shift != '0) ? bank_of(fresh.word) : '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      logic [2:0] shift;
+      logic fresh_lane_beat;
+      shift = lane_request[l].shift;
+      fresh_lane_beat = !held_grant[l];
+      if (shift == '0) begin
+        o_lane_second_bank[l] <= bank_of(lane_request[l].word);
+      end else begin
+        o_lane_second_bank[l] <= second_of(lane_request[l].word, lane_request[l].two);
+      end
+      for (int k = 0; k < WORD_BYTES; k++) begin
+        o_lane_from_fresh[l][k]  <= fresh_lane_beat && shift != '0 && 3'(k) >= shift;
+        o_lane_from_carry[l][k]  <= !fresh_lane_beat && shift != '0 && 3'(k) >= shift;
+        o_lane_from_second[l][k] <= shift == '0 || 3'(k) < shift;
+      end
+      o_lane_stage[l] <= {shift[2], !shift[2], shift[1], !shift[1], shift[0], !shift[0]};
+    end
+    if (!i_rst_n) begin
+      o_lane_port   <= '0;
+      o_lane_active <= '0;
+    end else begin
+      o_lane_port   <= lane_port;
+      o_lane_active <= lane_grant;
+    end
+  end
 
 `ifndef SYNTHESIS
   a_grant_requested :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~(i_req | i_early)) == '0);
 
-  a_lane_count :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(o_bank_grant) <= NUM_LANES);
+  a_early_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      i_early
+  ) && (i_early & i_req) == '0);
 
-  a_start_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_start_grant));
+  a_one_end :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_end));
+
+  a_pick_onehot :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_pick));
+
+  // a port is bound to at most one lane
+  a_bound_once :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      bound_ports
+  ) == $countones(
+      bound_r
+  ));
 
   for (genvar b = 0; b < NUM_BANKS; b++) begin : g_bank_check
-    a_bank_onehot :
-    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_bank_port[b]));
+    logic [NUM_LANES-1:0] readers;
+    for (genvar l = 0; l < NUM_LANES; l++) begin : g_reader
+      assign readers[l] = lane_grant[l] && lane_needs[l][b];
+    end
+
+    a_bank_once :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(readers))
+    else $error("bl_rxbuf_alloc: bank %0d given to two lanes", b);
   end
 `endif
 
