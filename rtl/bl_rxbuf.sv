@@ -36,9 +36,19 @@ module bl_rxbuf #(
   localparam int unsigned WORD_BYTES = WORD_BITS / 8;
   localparam int unsigned NUM_CLASSES = CC_TUNNEL_REQ;
   localparam int unsigned DROP_DELAY = 3;
+  localparam int unsigned MAX_ENDS = 2;
+  localparam int unsigned RELEASE_DEPTH = 4;
+  localparam int unsigned PENDING_WIDTH = $clog2(RELEASE_DEPTH + 1);
 
   typedef logic [SLOT_WIDTH-1:0] slot_t;
   typedef logic [NUM_CLASSES-1:0] class_t;
+
+  // a slot release waiting for the free map and the counters
+  typedef struct packed {
+    slot_t slot;
+    logic pool;
+    logic [CHANNEL_WIDTH-1:0] channel;
+  } release_t;
 
   // stored with the segment in the metadata bank
   typedef struct packed {
@@ -142,20 +152,30 @@ module bl_rxbuf #(
   logic     [    NUM_LANES-1:0][    WORD_BITS-1:0] lane_data;
 
   // release and credit return
-  logic                                            end_valid;
-  logic     [ NUM_CHANNELS-1:0]                    end_port;
-  slot_t                                           end_slot;
-  logic                                            end_valid_r;
-  logic     [ NUM_CHANNELS-1:0]                    end_port_r;
-  slot_t                                           end_slot_r;
-  logic                                            release_valid_r;
-  slot_t                                           release_slot_r;
-  logic     [ NUM_CHANNELS-1:0]                    release_port_r;
-  logic                                            release_pool_r;
+  logic     [     MAX_ENDS-1:0]                    end_valid;
+  logic     [     MAX_ENDS-1:0][ NUM_CHANNELS-1:0] end_port;
+  slot_t    [     MAX_ENDS-1:0]                    end_slot;
+  logic     [     MAX_ENDS-1:0]                    end_valid_r;
+  logic     [     MAX_ENDS-1:0][ NUM_CHANNELS-1:0] end_port_r;
+  slot_t    [     MAX_ENDS-1:0]                    end_slot_r;
+  logic     [              1:0]                    end_room;
+  logic     [PENDING_WIDTH-1:0]                    pending_r;
+  logic     [PENDING_WIDTH-1:0]                    pending_kept;
+  logic     [     MAX_ENDS-1:0]                    arrival_valid;
+  release_t [     MAX_ENDS-1:0]                    arrival;
+  logic                                            drop_event;
+  logic                                            pop;
+  logic     [RELEASE_DEPTH-1:0]                    queue_valid_nxt;
+  logic     [RELEASE_DEPTH-1:0]                    queue_valid_r;
+  release_t [RELEASE_DEPTH-1:0]                    queue_nxt;
+  release_t [RELEASE_DEPTH-1:0]                    queue_r;
+  logic                                            release_valid;
+  slot_t                                           release_slot;
+  logic     [ NUM_CHANNELS-1:0]                    event_port;
+  logic                                            event_pool;
   logic     [   DROP_DELAY-1:0]                    drop_valid_r;
   logic     [   DROP_DELAY-1:0]                    drop_pool_r;
   logic     [   DROP_DELAY-1:0][CHANNEL_WIDTH-1:0] drop_channel_r;
-  logic     [ NUM_CHANNELS-1:0]                    drop_port;
   class_t                                          credit_event;
 
   // credit class of a channel's segment, one-hot
@@ -226,8 +246,8 @@ module bl_rxbuf #(
       .i_take        (take),
       .o_ready_valid (ready_valid),
       .o_ready_slot  (ready_slot),
-      .i_release     (release_valid_r),
-      .i_release_slot(release_slot_r)
+      .i_release     (release_valid),
+      .i_release_slot(release_slot)
   );
 
   // data banks, written at the payload positions of the flit
@@ -445,7 +465,7 @@ module bl_rxbuf #(
       .i_end             (port_end),
       .i_slot            (port_slot),
       .i_shift           (port_shift),
-      .i_end_block       (drop_valid_r[0]),
+      .i_end_room        (end_room),
       .i_early           (port_early),
       .i_early_word      (load_word),
       .i_early_two       (load_early_end ? load_end_two : load_shift != '0),
@@ -492,36 +512,89 @@ module bl_rxbuf #(
   end
 
   // slot release and credit return
-  // At most one granted beat ends a segment per cycle, and its slot is
-  // released when the beat lands. End beats are held back while a dropped
-  // segment waits in the delay line, so a drop and a release never reach the
-  // counters in the same cycle.
+  // Up to two granted beats end a segment per cycle, and a slot is released
+  // when its last beat lands. Releases wait in a short queue for the free map
+  // and the counters, which take one per cycle. A dropped segment takes the
+  // counters in a fixed cycle and holds the queue for that cycle. The
+  // allocator grants an end only when the queue is sure to have room for it,
+  // counting the ends granted and the drops seen before.
+  always_comb begin
+    logic [PENDING_WIDTH-1:0] room;
+    pending_kept = (pending_r == '0) ? '0 : pending_r - 1'b1;
+    room = PENDING_WIDTH'(RELEASE_DEPTH) - pending_kept - PENDING_WIDTH'(drop_valid_r[0]);
+    end_room = (room >= PENDING_WIDTH'(MAX_ENDS)) ? 2'(MAX_ENDS) : 2'(room);
+  end
+
+  always_comb begin
+    for (int e = 0; e < MAX_ENDS; e++) begin
+      arrival_valid[e] = end_valid_r[e] && |(end_port_r[e] & port_land);
+      arrival[e].slot = end_slot_r[e];
+      arrival[e].pool = |(end_port_r[e] & port_pool);
+      arrival[e].channel = '0;
+      for (int p = 0; p < NUM_CHANNELS; p++) begin
+        if (end_port_r[e][p]) begin
+          arrival[e].channel = arrival[e].channel | CHANNEL_WIDTH'(p);
+        end
+      end
+    end
+  end
+
+  assign drop_event = drop_valid_r[DROP_DELAY-1];
+  assign pop = queue_valid_r[0] && !drop_event;
+
+  // the head leaves unless a drop takes the counters, and arrivals join behind
+  always_comb begin
+    int fill;
+    queue_valid_nxt = queue_valid_r;
+    queue_nxt = queue_r;
+    if (pop) begin
+      queue_valid_nxt = queue_valid_r >> 1;
+      for (int i = 0; i < RELEASE_DEPTH - 1; i++) begin
+        queue_nxt[i] = queue_r[i+1];
+      end
+    end
+    fill = $countones(queue_valid_nxt);
+    for (int e = 0; e < MAX_ENDS; e++) begin
+      if (arrival_valid[e] && fill < RELEASE_DEPTH) begin
+        queue_valid_nxt[fill] = 1'b1;
+        queue_nxt[fill] = arrival[e];
+        fill = fill + 1;
+      end
+    end
+  end
+
   always_ff @(posedge i_clk) begin
     end_port_r <= end_port;
     end_slot_r <= end_slot;
-    release_slot_r <= end_slot_r;
-    release_port_r <= end_port_r;
-    release_pool_r <= |(end_port_r & port_pool);
+    queue_r <= queue_nxt;
     drop_pool_r <= {drop_pool_r[DROP_DELAY-2:0], i_piece_hdr.pool};
     drop_channel_r <= {drop_channel_r[DROP_DELAY-2:0], piece_channel};
     if (!i_rst_n || i_flush) begin
-      end_valid_r <= 1'b0;
-      release_valid_r <= 1'b0;
+      end_valid_r <= '0;
+      queue_valid_r <= '0;
+      pending_r <= '0;
       drop_valid_r <= '0;
     end else begin
       end_valid_r <= end_valid;
-      release_valid_r <= end_valid_r && |(end_port_r & port_land);
+      queue_valid_r <= queue_valid_nxt;
+      pending_r <= pending_kept + PENDING_WIDTH'(end_valid[0]) + PENDING_WIDTH'(end_valid[1])
+          + PENDING_WIDTH'(drop_valid_r[0]);
       drop_valid_r <= {drop_valid_r[DROP_DELAY-2:0], drop};
     end
   end
 
   always_comb begin
-    drop_port = '0;
-    drop_port[drop_channel_r[DROP_DELAY-1]] = drop_valid_r[DROP_DELAY-1];
-    credit_event = class_of(release_pool_r, release_port_r & {NUM_CHANNELS{release_valid_r}}) |
-        class_of(drop_pool_r[DROP_DELAY-1], drop_port);
+    logic [CHANNEL_WIDTH-1:0] channel;
+    channel = drop_event ? drop_channel_r[DROP_DELAY-1] : queue_r[0].channel;
+    event_port = '0;
+    event_port[channel] = drop_event || pop;
+    event_pool = drop_event ? drop_pool_r[DROP_DELAY-1] : queue_r[0].pool;
+    credit_event = class_of(event_pool, event_port);
   end
-  assign o_seg_drop = drop_valid_r[0];
+
+  assign release_valid = pop;
+  assign release_slot  = queue_r[0].slot;
+  assign o_seg_drop    = drop_valid_r[0];
 
   bl_rxbuf_credit #(
       .NUM_CLASSES(NUM_CLASSES)
@@ -542,9 +615,9 @@ module bl_rxbuf #(
       allocated_r <= '0;
       used_r <= 0;
     end else begin
-      allocated_r <= (allocated_r & ~(release_valid_r ? RX_SLOTS'(1) << release_slot_r : '0))
+      allocated_r <= (allocated_r & ~(release_valid ? RX_SLOTS'(1) << release_slot : '0))
           | (take ? RX_SLOTS'(1) << ready_slot : '0);
-      used_r <= used_r + 32'(take) - 32'(release_valid_r);
+      used_r <= used_r + 32'(take) - 32'(release_valid);
     end
     if (i_rst_n && piece_new && allowed && !ready_valid) begin
       $warning("bl_rxbuf: segment on channel %0d dropped, no free slot", piece_channel);
@@ -557,8 +630,8 @@ module bl_rxbuf #(
 
   a_release_allocated :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    release_valid_r && !i_flush |-> allocated_r[release_slot_r])
-  else $error("bl_rxbuf: released slot %0d that was not allocated", release_slot_r);
+    release_valid && !i_flush |-> allocated_r[release_slot])
+  else $error("bl_rxbuf: released slot %0d that was not allocated", release_slot);
 
   a_slot_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
@@ -566,9 +639,20 @@ module bl_rxbuf #(
   ) + 32'(ready_valid) + used_r == RX_SLOTS)
   else $error("bl_rxbuf: free plus used slots differ from %0d", RX_SLOTS);
 
-  a_one_credit :
+  a_release_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(
+      queue_valid_r
+  ) - 32'(pop) + $countones(
+      arrival_valid
+  ) <= RELEASE_DEPTH)
+  else $error("bl_rxbuf: release queue overflow");
+
+  a_queue_packed :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    !(release_valid_r && drop_valid_r[DROP_DELAY-1]));
+    (queue_valid_r & (queue_valid_r + 1'b1)) == '0);
+
+  a_pending_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(pending_r) <= RELEASE_DEPTH);
 
   a_channel_range :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)

@@ -5,7 +5,8 @@ module bl_rxbuf_alloc #(
     localparam int unsigned NUM_LANES  = bl_pkg::EGRESS_LANES,
     localparam int unsigned SLOT_WIDTH = $clog2(RX_SLOTS),
     localparam int unsigned WORD_WIDTH = $clog2(NUM_BANKS),
-    localparam int unsigned WORD_BYTES = bl_pkg::AXIS_KEEP_WIDTH
+    localparam int unsigned WORD_BYTES = bl_pkg::AXIS_KEEP_WIDTH,
+    localparam int unsigned MAX_ENDS   = 2
 ) (
     input logic i_clk,
     input logic i_rst_n,
@@ -17,7 +18,7 @@ module bl_rxbuf_alloc #(
     input  logic [NUM_PORTS-1:0]                 i_end,
     input  logic [NUM_PORTS-1:0][SLOT_WIDTH-1:0] i_slot,
     input  logic [NUM_PORTS-1:0][           2:0] i_shift,
-    input  logic                                 i_end_block,
+    input  logic [          1:0]                 i_end_room,
     output logic [NUM_PORTS-1:0]                 o_grant,
 
     input logic [ NUM_PORTS-1:0] i_early,
@@ -39,9 +40,9 @@ module bl_rxbuf_alloc #(
     output logic [NUM_LANES-1:0][           5:0] o_lane_stage,
     output logic [NUM_BANKS-1:0]                 o_fresh_bank,
 
-    output logic                  o_end_valid,
-    output logic [ NUM_PORTS-1:0] o_end_port,
-    output logic [SLOT_WIDTH-1:0] o_end_slot
+    output logic [MAX_ENDS-1:0]                 o_end_valid,
+    output logic [MAX_ENDS-1:0][ NUM_PORTS-1:0] o_end_port,
+    output logic [MAX_ENDS-1:0][SLOT_WIDTH-1:0] o_end_slot
 );
 
   import bl_pkg::*;
@@ -74,20 +75,34 @@ module bl_rxbuf_alloc #(
   logic     [ NUM_LANES-1:0]                 held_grant;
   logic     [ NUM_LANES-1:0]                 lane_free;
   logic     [ NUM_BANKS-1:0]                 held_used;
-  logic                                      held_end;
-  logic     [ NUM_PORTS-1:0]                 fits;
-  logic                                      early_fits;
+  logic     [           1:0]                 held_ends;
+  logic                                      end_free;
+  logic     [ NUM_PORTS-1:0]                 wanting;
+  logic     [ NUM_PORTS-1:0]                 direct;
+  logic     [ NUM_PORTS-1:0]                 primable;
+  logic                                      early_direct;
+  logic                                      early_primable;
   request_t                                  early;
 
-  // new binding, at most one per cycle
+  // first new binding: a beat, or a prime when the beat does not fit
   logic     [ NUM_PORTS-1:0]                 new_pick;
   request_t                                  fresh;
+  logic                                      fresh_direct;
   logic     [ NUM_BANKS-1:0]                 fresh_needs;
   logic     [ NUM_LANES-1:0]                 fresh_lane;
   logic                                      fresh_grant;
 
+  // second new binding, always a prime
+  logic     [ NUM_PORTS-1:0]                 second_pick;
+  request_t                                  second;
+  logic     [ NUM_BANKS-1:0]                 second_needs;
+  logic     [ NUM_LANES-1:0]                 second_lane;
+  logic                                      second_grant;
+
   // lanes in this cycle
   logic     [ NUM_LANES-1:0]                 lane_grant;
+  logic     [ NUM_LANES-1:0]                 lane_beat;
+  logic     [ NUM_LANES-1:0]                 lane_prime;
   logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] lane_port;
   request_t [ NUM_LANES-1:0]                 lane_request;
   logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] lane_needs;
@@ -99,6 +114,24 @@ module bl_rxbuf_alloc #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       first_one[p] = vector[p] && !seen;
       seen = seen || vector[p];
+    end
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] last_one(input logic [NUM_PORTS-1:0] vector);
+    logic seen;
+    seen = 1'b0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      last_one[p] = vector[p] && !seen;
+      seen = seen || vector[p];
+    end
+  endfunction
+
+  function automatic logic [NUM_LANES-1:0] lowest_lane(input logic [NUM_LANES-1:0] vector);
+    logic seen;
+    seen = 1'b0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      lowest_lane[l] = vector[l] && !seen;
+      seen = seen || vector[l];
     end
   endfunction
 
@@ -139,6 +172,12 @@ module bl_rxbuf_alloc #(
     return bank_of(word) | second_of(word, two);
   endfunction
 
+  // bank of a prime, none when the shift is zero
+  function automatic logic [NUM_BANKS-1:0] prime_needs_of(input logic [WORD_WIDTH-1:0] word,
+                                                          input logic [2:0] shift);
+    return (shift != '0) ? bank_of(word) : '0;
+  endfunction
+
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       port_rot_r <= '0;
@@ -167,24 +206,29 @@ module bl_rxbuf_alloc #(
 
   // Bound lanes go first, lowest lane first. Two bound ports collide only
   // while they are at the same word, and the one that wins moves on, so a
-  // fixed order cannot starve a lane. At most one granted beat ends a
-  // segment, so one slot is released per cycle.
+  // fixed order cannot starve a lane. Granted beats end at most i_end_room
+  // segments, which the release queue can take.
   always_comb begin
     held_used  = '0;
-    held_end   = i_end_block;
+    held_ends  = '0;
     held_grant = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (held[l].valid && (held_needs[l] & held_used) == '0 && !(held[l].is_end && held_end)) begin
+      if (held[l].valid && (held_needs[l] & held_used) == '0 &&
+          !(held[l].is_end && held_ends >= i_end_room)) begin
         held_grant[l] = 1'b1;
         held_used = held_used | held_needs[l];
-        held_end = held_end | held[l].is_end;
+        held_ends = held_ends + 2'(held[l].is_end);
       end
     end
+    end_free = held_ends < i_end_room;
   end
 
-  // The new binding goes to a waiting port whose banks are still free, round
-  // robin. Checking the fit per port rather than after the pick keeps a lane
-  // from idling behind a port that collides.
+  // A waiting port fits when its first beat finds its banks free (direct), or
+  // when the lane can at least be primed: the first word is read into the kept
+  // word and the beat follows as a continuing beat of one bank. Lanes that
+  // stream in step hold every other bank, so a wait for two adjacent free
+  // banks can last a whole segment, while a prime costs at most the cycle it
+  // takes. A prime of a beat with shift zero reads nothing.
   // The first beat of a segment that loads in this cycle is requested from the
   // load bus, so a port streams across segments without a gap. At most one
   // port loads per cycle.
@@ -195,27 +239,33 @@ module bl_rxbuf_alloc #(
     early.is_end = i_early_end;
     early.slot = i_early_slot;
     early.shift = i_early_shift;
-    early_fits = (fresh_needs_of(i_early_word, i_early_two) & held_used) == '0 &&
-        !(i_early_end && held_end);
+    early_direct = (fresh_needs_of(i_early_word, i_early_two) & held_used) == '0 &&
+        !(i_early_end && !end_free);
+    early_primable = (prime_needs_of(i_early_word, i_early_shift) & held_used) == '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
-      fits[p] = (fresh_needs_of(i_word[p], i_two[p]) & held_used) == '0 && !(i_end[p] && held_end);
+      direct[p] = (fresh_needs_of(i_word[p], i_two[p]) & held_used) == '0 &&
+          !(i_end[p] && !end_free);
+      primable[p] = (prime_needs_of(i_word[p], i_shift[p]) & held_used) == '0;
       if (i_early[p]) begin
-        fits[p] = early_fits;
+        direct[p]   = early_direct;
+        primable[p] = early_primable;
       end
     end
+    wanting = (i_req | i_early) & ~bound_ports & {NUM_PORTS{!i_flush}};
   end
 
-  // The next port to bind, with a priority that rotates every cycle, over
-  // requesting ports without a lane. Rotating from the last winner instead
-  // lets later segments pass one that arrived first and lengthens the worst
-  // latency. A port whose next segment loads in this cycle goes first, because
-  // it has just given up its lane and would otherwise queue behind every other
-  // port at each segment.
+  // The first binding goes to the next waiting port with a priority that
+  // rotates every cycle. Rotating from the last winner instead lets later
+  // segments pass one that arrived first and lengthens the worst latency. A
+  // port whose next segment loads in this cycle goes first, because it has
+  // just given up its lane and would otherwise queue behind every other port
+  // at each segment. The second binding goes to the last waiting port in the
+  // same order, so the two ends of the order are served in one cycle.
   always_comb begin
     logic [NUM_PORTS-1:0] waiting;
     logic [NUM_PORTS-1:0] upper;
-    upper   = '0;
-    waiting = (i_req | i_early) & ~bound_ports & fits & {NUM_PORTS{!i_flush}};
+    logic [NUM_PORTS-1:0] lower;
+    waiting = wanting & (direct | primable);
     for (int p = 0; p < NUM_PORTS; p++) begin
       upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
@@ -224,31 +274,48 @@ module bl_rxbuf_alloc #(
       new_pick = i_early;
     end
     fresh = ((new_pick & i_early) != '0) ? early : request_of(new_pick, 1'b1);
-    fresh_needs = fresh_needs_of(fresh.word, fresh.two);
-    fresh_lane = '0;
-    for (int l = NUM_LANES - 1; l >= 0; l--) begin
-      if (lane_free[l]) begin
-        fresh_lane = '0;
-        fresh_lane[l] = 1'b1;
-      end
-    end
-  end
+    fresh_direct = (new_pick & direct) != '0;
+    fresh_needs = fresh_direct ? fresh_needs_of(fresh.word, fresh.two) :
+        prime_needs_of(fresh.word, fresh.shift);
+    fresh_lane = lowest_lane(lane_free);
+    fresh_grant = (new_pick != '0) && (lane_free != '0);
 
-  assign fresh_grant = (new_pick != '0) && (lane_free != '0);
+    waiting = wanting & primable & ~i_early;
+    for (int p = 0; p < NUM_PORTS; p++) begin
+      lower[p] = waiting[p] && 32'(port_rot_r) > p;
+    end
+    second_pick = (lower != '0) ? last_one(lower) : last_one(waiting);
+    second = request_of(second_pick, 1'b1);
+    second_needs = prime_needs_of(second.word, second.shift);
+    second_lane = lowest_lane(lane_free & ~fresh_lane);
+    second_grant = fresh_grant && (second_pick & ~new_pick) != '0 && second_lane != '0 &&
+        (second_needs & fresh_needs) == '0;
+  end
 
   always_comb begin
     o_grant = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_grant[l] = held_grant[l] || (fresh_grant && fresh_lane[l]);
-      lane_port[l]  = '0;
+      lane_beat[l] = held_grant[l] || (fresh_grant && fresh_lane[l] && fresh_direct);
+      lane_prime[l] = (fresh_grant && fresh_lane[l] && !fresh_direct) ||
+          (second_grant && second_lane[l]);
+      lane_grant[l] = lane_beat[l] || lane_prime[l];
+      lane_port[l] = '0;
       if (held_grant[l]) begin
         lane_port[l] = bound_port_r[l];
-      end else if (fresh_grant && fresh_lane[l]) begin
+      end else if (lane_beat[l]) begin
         lane_port[l] = new_pick;
       end
-      lane_request[l] = held_grant[l] ? held[l] : fresh;
-      lane_needs[l] = held_grant[l] ? held_needs[l] : fresh_needs;
-      lane_end[l] = lane_grant[l] && lane_request[l].is_end;
+      if (held_grant[l]) begin
+        lane_request[l] = held[l];
+        lane_needs[l]   = held_needs[l];
+      end else if (second_grant && second_lane[l]) begin
+        lane_request[l] = second;
+        lane_needs[l]   = second_needs;
+      end else begin
+        lane_request[l] = fresh;
+        lane_needs[l]   = fresh_needs;
+      end
+      lane_end[l] = lane_beat[l] && lane_request[l].is_end;
       o_grant = o_grant | lane_port[l];
     end
   end
@@ -259,8 +326,12 @@ module bl_rxbuf_alloc #(
       bound_nxt[l] = held[l].valid && !(held_grant[l] && held[l].is_end);
       bound_port_nxt[l] = bound_port_r[l];
       if (fresh_grant && fresh_lane[l]) begin
-        bound_nxt[l] = !fresh.is_end;
+        bound_nxt[l] = !(fresh_direct && fresh.is_end);
         bound_port_nxt[l] = new_pick;
+      end
+      if (second_grant && second_lane[l]) begin
+        bound_nxt[l] = 1'b1;
+        bound_port_nxt[l] = second_pick;
       end
     end
   end
@@ -268,9 +339,9 @@ module bl_rxbuf_alloc #(
   always_ff @(posedge i_clk) begin
     bound_port_r <= bound_port_nxt;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (fresh_grant && fresh_lane[l]) begin
-        bound_slot_r[l]  <= fresh.slot;
-        bound_shift_r[l] <= fresh.shift;
+      if (lane_grant[l] && !held_grant[l]) begin
+        bound_slot_r[l]  <= lane_request[l].slot;
+        bound_shift_r[l] <= lane_request[l].shift;
       end
     end
     if (!i_rst_n || i_flush) begin
@@ -294,35 +365,43 @@ module bl_rxbuf_alloc #(
     end
   end
 
-  // end of segment
+  // segment ends, lowest lane first
   always_comb begin
-    o_end_valid = 1'b0;
-    o_end_port  = '0;
-    o_end_slot  = '0;
+    logic [1:0] count;
+    o_end_valid = '0;
+    o_end_port = '0;
+    o_end_slot = '0;
+    count = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       if (lane_end[l]) begin
-        o_end_valid = 1'b1;
-        o_end_port  = o_end_port | lane_port[l];
-        o_end_slot  = o_end_slot | lane_request[l].slot;
+        for (int e = 0; e < MAX_ENDS; e++) begin
+          if (count == 2'(e)) begin
+            o_end_valid[e] = 1'b1;
+            o_end_port[e]  = lane_port[l];
+            o_end_slot[e]  = lane_request[l].slot;
+          end
+        end
+        count = count + 1'b1;
       end
     end
   end
 
   // Lane selects for the read data, decoded here so the lanes get them from
   // flops. A beat with shift zero is its first word alone, read through the
-  // second-word path. Only the new binding reads a first word from a bank,
-  // so the lanes share one first-word path.
+  // second-word path, and so is the word of a prime. Only the first new
+  // binding can read a first word for a beat, so the lanes share one
+  // first-word path.
   always_ff @(posedge i_clk) begin
-    o_fresh_bank <= (fresh.shift != '0) ? bank_of(fresh.word) : '0;
+    o_fresh_bank <= (fresh_direct && fresh.shift != '0) ? bank_of(fresh.word) : '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       logic [2:0] shift;
       logic fresh_lane_beat;
       shift = lane_request[l].shift;
       fresh_lane_beat = !held_grant[l];
-      if (shift == '0) begin
-        o_lane_second_bank[l] <= bank_of(lane_request[l].word);
-      end else begin
+      if (lane_beat[l] && fresh_lane_beat && shift != '0) begin
         o_lane_second_bank[l] <= second_of(lane_request[l].word, lane_request[l].two);
+      end else begin
+        o_lane_second_bank[l] <= lane_needs[l];
       end
       for (int k = 0; k < WORD_BYTES; k++) begin
         o_lane_from_fresh[l][k]  <= fresh_lane_beat && shift != '0 && 3'(k) >= shift;
@@ -349,11 +428,19 @@ module bl_rxbuf_alloc #(
       i_early
   ) && (i_early & i_req) == '0);
 
-  a_one_end :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(lane_end));
+  a_end_room :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $countones(lane_end) <= 32'(i_end_room));
 
   a_pick_onehot :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(new_pick));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(
+      new_pick
+  ) && $onehot0(
+      second_pick
+  ));
+
+  a_two_bindings :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    second_grant |-> fresh_grant && (second_pick & new_pick) == '0 && (second_lane & fresh_lane) == '0);
 
   // a port is bound to at most one lane
   a_bound_once :

@@ -13,8 +13,8 @@ module bl_rxbuf_credit #(
   import bl_pkg::*;
 
   // The counters take at most one event per cycle, so they share one
-  // incrementer. The event comes one-hot from flops and selects and gates the
-  // counter directly.
+  // incrementer. The event comes one-hot and selects and gates the counter
+  // directly.
   credit_count_t                   current;
   credit_count_t                   sum;
   credit_count_t [NUM_CLASSES-1:0] counts;
