@@ -614,6 +614,173 @@ Measurements
      - cycles from the low-power request to the last packet delivered
      - at most 1,000 cycles
 
+RX buffer unit testbench
+------------------------
+
+``tb_rxbuf`` drives ``bl_rxbuf`` alone through its piece inputs, as
+``bl_flit_rx`` presents them, and checks the 16 egress ports, ``o_credit`` and
+``o_seg_drop`` against a model written from the RX buffer manual and the
+piece outputs of the receiver. It runs with ``make unit-rxbuf`` on every seed
+in ``dv/unit/rxbuf/seeds``, and a seed passes only when the binary prints
+``TEST PASSED`` and exits with status 0.
+
+The model keeps one queue of expected beats per channel. A kept segment adds
+its data as 8-byte beats with TKEEP set from byte 0 upward, TLAST on the last
+beat of an eop segment and the TUSER of the packet's sop segment on every
+beat. A zero-length segment with eop adds one beat with TKEEP zero and TLAST,
+and one without eop adds nothing. The model decides at the first piece
+whether a segment is kept: it needs sop or a channel inside a packet, and a
+free slot.
+
+Each segment header is placed at a random payload offset (one in ten at 53),
+so the data starts at any offset from 3 to 56, and a segment whose data
+crosses the end of the payload is driven as two pieces with idle cycles
+between them. Payload bytes outside the mask and every input in an idle
+cycle are random. In most phases segments are placed one at a time, each in
+a payload of its own. The packed phase lays segments out as the transmitter
+does, with headers at offsets 0 to 53, padding where fewer than three bytes
+remain, at most three pieces per flit and early closes, and presents the
+pieces of a flit on consecutive cycles with the same ``i_piece_data``.
+Outside the drop phases a sender model spends credits as the interface
+specification says (reservation 4, pool 64, cap 32).
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - when
+     - check
+   * - every beat taken
+     - data under TKEEP, TKEEP, TLAST and TUSER equal the head of the
+       channel's queue
+   * - every cycle
+     - a beat held with TVALID high and TREADY low does not change
+   * - every cycle
+     - ``o_seg_drop`` is high exactly one cycle after the first piece of a
+       dropped segment, and at no other time
+   * - every cycle
+     - each credit counter moves by at most one, and at most one counter
+       moves
+   * - every cycle
+     - a credit is on ``o_credit`` within 4 cycles of a drop's first piece
+       or of the handshake of a segment's last beat
+   * - every cycle
+     - no counter has returned more than its class's drops, zero-length
+       segments without eop and segments whose last beat was taken, plus one
+       (a segment is freed when its last beat lands in the output register)
+   * - after reset, and 3 cycles after a flush
+     - every counter reads zero
+   * - end of each phase
+     - every queue is empty, and 8 cycles later every counter equals the
+       segments sent on its class modulo 256 and the drops seen equal the
+       drops expected
+
+From the second clock edge of a reset on, TVALID and ``o_seg_drop`` must be
+low, and at the first edge out of reset every counter must read zero. A reset
+discards everything the unit held, so no beat from before it and no close
+beat may follow.
+
+At a flush the beat in an output register (TVALID high and TREADY low at the
+flush edge) must still go out, and every other beat of the old queues is
+lost. A port whose last beat left a packet open must then give one
+TKEEP-zero TLAST beat, and a port at a packet boundary must give none.
+
+Phases
+~~~~~~
+
+Every seed runs these phases in order. TREADY is random per port and cycle
+at a rate drawn per port, and where stated a port also stalls for 10 to 100
+cycles with a chance of 1 in 200 per cycle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - phase
+     - traffic
+   * - no sop after reset
+     - one segment without sop, dropped
+   * - latency
+     - eight segments on idle ports, TVALID at most 3 cycles after the link
+   * - offsets
+     - a segment at every data offset from 3 to 56, each with one piece and
+       with two (at 56 the one-piece segment is zero-length), then zero-length
+       segments with every combination of sop and eop
+   * - no sop
+     - segments without sop on channels outside a packet, with one piece, with
+       two, zero-length and with the header at offset 53
+   * - random
+     - 3,000 segments, TREADY 20% to 100%
+   * - packed
+     - 3,000 segments packed into flits, TREADY 20% to 100%, long stalls
+   * - busy
+     - 3,000 segments back to back, TREADY 90% to 100%
+   * - stalled port
+     - 2,000 segments with one port stalled, which must hold data while the
+       others drain
+   * - rate alone, rate shared
+     - 32 segments of 56 bytes on one stalled port, whose sink then becomes
+       always ready. In the shared run the other 15 ports get 1,500
+       segments paced at 19.6 payload bytes per cycle, with long stalls.
+   * - full
+     - two stalled ports open a packet, then 134 segments of 56 bytes go to a
+       third stalled port, so 126 are kept and the rest dropped. While no slot
+       is free, 8 whole packets on other ports (reserved and pool, one piece
+       and two) are dropped, and so are a middle segment and an eop segment
+       of the open packets. Once the ports drain, the first open packet must
+       end with its next eop segment and a segment without sop on the second
+       must be dropped.
+   * - flush
+     - a flush with four ports holding a beat inside a packet, four drained
+       inside a packet, four holding the last beat of a packet and four at a
+       packet boundary, and one segment cut between its pieces. The
+       continuation is ignored and a segment without sop is then dropped.
+   * - after flush
+     - 2,000 segments with long stalls, counters restarted at zero
+   * - reset
+     - a reset of 6 cycles in mid-traffic, just after the first piece of a
+       segment, then a first piece in the first cycle out of reset and 400
+       more segments
+
+The shared rate run feeds the other ports at the link rate less the 8.4
+payload bytes per cycle that one beat per cycle of 56-byte segments needs.
+The measured port must take its 224 beats at 7 beats in 8 cycles or better.
+That is the one beat per cycle that the RX buffer manual (Egress) gives a
+port that takes every beat, with one cycle per 56-byte segment allowed for
+the change of segment. The rate is counted from its first beat to its last.
+
+A seed also fails unless every one of these cases occurred: a kept segment at
+each data offset from 3 to 56 with one piece and with two, a kept zero-length
+segment with each combination of sop and eop, drops without sop and drops
+without a slot with one piece and with two, a drop on pool credit, and at
+the flush four ports of each kind that gives a close or holds a last beat.
+
+Results
+~~~~~~~
+
+Seeds 1 to 12 were run on the RX buffer of this branch while it was still
+being reworked, last after its change that gives a streaming port's fetch
+priority over idle ports. Every check passes except the shared rate, which
+fails on every seed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - measurement
+     - threshold
+     - seeds 1 to 12
+   * - rate alone
+     - 0.875 beats per cycle
+     - 224 beats in 226 cycles (0.991)
+   * - rate shared
+     - 0.875 beats per cycle
+     - 0.570 to 0.845
+
+In the shared run the measured port loses cycles at segment boundaries,
+where its next segment and its next lane wait behind the other ports. The
+failure is a known issue of the RX buffer.
+
 Readings of the specification
 -----------------------------
 
@@ -909,3 +1076,40 @@ buffers.
        most 2 cycles in a row
    * - ports 0 to 3 in the 100 cycles after their reads resume
      - 17.9 to 19.0 bytes per cycle together
+
+Receiver segment walk
+~~~~~~~~~~~~~~~~~~~~~
+
+``tb_flit_rx_unpack`` drives ``bl_flit_rx_unpack`` alone in the timing of
+``bl_flit_rx``: a flit slot is two cycles, the flit register input changes
+after the beat 1 cycle (``i_flit_load``), and an accepted flit is committed in
+the cycle after. Its transmitter model builds DATA flits from random stream
+and tunnel segments under the piece rule (at most three pieces, and a piece
+debt that never passes one), continues a straddling segment at the start of
+the next flit, closes a flit with a padding header of random fields, and
+fills unused bytes with random data. The checks come from that model, not
+from the RTL.
+
+* Every segment arrives once and in order, with its header, the payload
+  offset of its first data byte (header offset plus three, or 0 for a header
+  at offset 53), and every data byte at payload position
+  ``(offset + k) mod 56``. No byte is delivered twice or past the length.
+* A tunnel segment arrives whole on ``o_tun_seg_*``, with bytes past its
+  length zero.
+* The count of ``o_proto_errors`` equals the number of malformed headers
+  sent (a stream length over 56, a channel of 18 to 30, a tunnel length over
+  12, a tunnel segment that ends past the flit), and each of them ends its
+  flit.
+* The run fails unless it sent stream and tunnel headers at every offset from
+  0 to 53, a continuation, a header at offset 53 with data, and a DATA flit
+  without pieces.
+
+The run has six phases of 6,000 slots: random gaps, flits back to back,
+mostly tunnel segments, mostly long segments (straddles), flits that start
+with padding, and malformed headers. ``make unit-flit_rx_unpack`` runs seeds 1
+to 4, and every receiver assertion, ``a_queue_overflow`` included, is on.
+Faults put into a copy of the unit (a walk cycle lost at each flit boundary,
+the tunnel length mask off by one, the malformed-length rule applied to
+padding, and offset 56 reported for a header at offset 53) were each caught
+on all four seeds. ``i_flush`` is held low here, and flush is covered by the
+top-level reset tests.
