@@ -29,11 +29,12 @@ A flit whose beat 0 is sampled in cycle ``t`` moves through these stages.
        register, and the CRC is carried over beat 1.
    * - ``t+2``
      - CRC and sequence check, credit and ack update, go-back-N update. An
-       accepted DATA flit can have its first item walked in this cycle.
+       accepted DATA flit can have its first item walked in this cycle, and a
+       tunnel segment walked here is on ``o_tun_seg_*`` at once.
    * - ``t+3``
      - event pulses, ``o_peer_*``, ``o_init_*``, ``o_time_*`` and
-       ``o_ack_seq`` are visible. The first piece is on ``o_piece_*`` or
-       ``o_tun_seg_*`` if the walker was idle.
+       ``o_ack_seq`` are visible. The first piece is on ``o_piece_*`` if the
+       walker was idle.
 
 A new flit can enter every second cycle. The flit register is written only
 in the beat 1 cycle, so a flit stays in it for at least the two cycles after
@@ -115,8 +116,11 @@ every cycle it looks at exactly one item:
 * While the held flit has an item at the walk position, that item is walked.
   The header is read from a 15-byte window of the held flit at the position
   (the 3 header bytes and the 12 bytes that a tunnel segment can carry). The
-  window is one shifter over the held register, largest step first, which
-  amounts to a word select followed by a funnel shift within the word.
+  window is a word select followed by a byte select. The upper three bits of
+  the position pick the three 8-byte words that contain the window, and the
+  lower three bits pick its first byte within them. Both selects are decoded
+  one-hot and built as AND-OR terms, which map to fewer cells than a binary
+  shifter over the same bytes.
 * Otherwise, in the same cycle, the walker takes the waiting flit. Its first
   item is the rest of the segment that straddled out of the previous DATA
   flit, or else the header at offset 0, read at a fixed position. The flit is
@@ -126,8 +130,9 @@ The held flit has no item left when the walk position points at padding
 (channel 31) or a malformed header, or when the last item left fewer than
 three bytes or straddled into the next flit. A flit therefore takes as many
 walk cycles as it has pieces, or one cycle when it has none, and no cycle is
-lost between flits. A walked item is presented on the piece or tunnel
-outputs in the next cycle, while the held register still holds its flit.
+lost between flits. A walked stream piece is presented on the piece outputs
+in the next cycle, while the held register still holds its flit. A walked
+tunnel segment is presented in the walk cycle itself.
 
 .. list-table:: Piece outputs to ``bl_rxbuf``
    :header-rows: 1
@@ -173,10 +178,14 @@ Tunnel segments
 
 A tunnel segment (channel 16 or 17) takes a walk cycle like any other item.
 Its data is the tail of the header window (or payload bytes 3 to 14 when it
-is the first item of its flit), bytes past the length are cleared, and the
-result is registered on ``o_tun_seg_data`` with data byte 0 in bits 7:0.
-``o_tun_seg_hdr`` is the same register as ``o_piece_hdr``, and
-``o_tun_seg_valid`` and ``o_piece_valid`` are never high together.
+is the first item of its flit), with bytes past the length cleared, and data
+byte 0 is in bits 7:0 of ``o_tun_seg_data``. The segment is handed over in
+the walk cycle, not registered, so ``o_tun_seg_valid``, ``o_tun_seg_hdr`` and
+``o_tun_seg_data`` are combinational from the walk position and the held
+and waiting flits. ``bl_tunnel`` registers what it keeps. Because the piece
+outputs are one cycle behind the walk, ``o_tun_seg_valid`` can be high in
+the same cycle as ``o_piece_valid`` of the item walked before it. The two
+go to different units and share no state.
 
 Malformed headers
 ~~~~~~~~~~~~~~~~~
@@ -308,15 +317,13 @@ Assertions
        register is written again
    * - ``a_piece_data_stable``
      - ``o_piece_data`` does not change between two pieces of one flit
-   * - ``a_one_piece``
-     - at most one piece or tunnel segment per cycle
    * - ``a_first_before_last``
      - a segment starts with a first piece, and a piece without first
        continues an open segment
    * - ``a_continuation_is_last``
      - a continuation piece always ends its segment
    * - ``a_tunnel_whole``
-     - a tunnel segment is handed over as one piece
+     - a tunnel segment is never a continuation and ends in its flit
    * - ``a_walk_in_flit``
      - the walk position never passes offset 53
 

@@ -30,6 +30,12 @@ module bl_flit_rx_unpack #(
   localparam int unsigned END_WIDTH = OFFSET_WIDTH + 1;
   localparam int unsigned HDR_WIDTH = SEG_HDR_BYTES * 8;
   localparam int unsigned WINDOW_WIDTH = HDR_WIDTH + TUNNEL_SEG_WIDTH;
+  localparam int unsigned WORD_BYTES = 8;
+  localparam int unsigned WORD_WIDTH = WORD_BYTES * 8;
+  localparam int unsigned BYTE_SELECT_WIDTH = $clog2(WORD_BYTES);
+  localparam int unsigned PAYLOAD_WORDS = FLIT_PAYLOAD_BYTES / WORD_BYTES;
+  localparam int unsigned SPAN_WORDS = (WORD_BYTES - 1 + WINDOW_WIDTH / 8 + WORD_BYTES - 1) / WORD_BYTES;
+  localparam int unsigned SPAN_WIDTH = SPAN_WORDS * WORD_WIDTH;
 
   localparam logic [OFFSET_WIDTH-1:0] MAX_LENGTH = OFFSET_WIDTH'(SEG_MAX_BYTES);
   localparam logic [OFFSET_WIDTH-1:0] TUNNEL_MAX_LENGTH = OFFSET_WIDTH'(TUNNEL_SEG_BYTES);
@@ -91,7 +97,9 @@ module bl_flit_rx_unpack #(
   offset_t straddle_rest_r;
 
   // item at the walk position
-  logic [FLIT_PAYLOAD_WIDTH-1:0] window_shift;
+  logic [PAYLOAD_WORDS-1:0] word_hot;
+  logic [WORD_BYTES-1:0] byte_hot;
+  logic [SPAN_WIDTH-1:0] span;
   logic [WINDOW_WIDTH-1:0] held_window;
   seg_hdr_t held_hdr;
   end_t held_start;
@@ -113,7 +121,6 @@ module bl_flit_rx_unpack #(
   seg_hdr_t item_hdr;
   end_t item_start;
   end_t item_stop;
-  logic [TUNNEL_SEG_WIDTH-1:0] item_tail;
   logic item_tunnel;
   logic item_fits;
   logic item_room;
@@ -123,31 +130,42 @@ module bl_flit_rx_unpack #(
 
   // piece registers
   logic piece_valid_r;
-  logic tun_valid_r;
   seg_hdr_t hdr_out_r;
   logic first_r;
   logic last_r;
   offset_t start_r;
   offset_t stop_r;
-  logic tunnel_gclk;
-  logic [TUNNEL_SEG_WIDTH-1:0] tunnel_data_r;
   logic [1:0] proto_errors_r;
 
-  // walk position in the held flit, largest step first so each stage keeps
-  // only the bytes that the smaller steps can still reach
-  /* verilator lint_off UNUSEDSIGNAL */
-  // only the low window bytes of the shifted flit are read
+  // Header window at the walk position: the three words that hold it, then
+  // the byte within the first. Both selects are one-hot AND-OR, which maps to
+  // fewer cells than a binary shifter.
   always_comb begin
-    window_shift = held_r;
-    for (int stage = OFFSET_WIDTH - 1; stage >= 0; stage--) begin
-      if (position_r[stage]) begin
-        window_shift = window_shift >> (8 << stage);
+    for (int word = 0; word < PAYLOAD_WORDS; word++) begin
+      word_hot[word] = position_r[OFFSET_WIDTH-1:BYTE_SELECT_WIDTH] == (OFFSET_WIDTH - BYTE_SELECT_WIDTH)'(word);
+    end
+    for (int lane = 0; lane < WORD_BYTES; lane++) begin
+      byte_hot[lane] = position_r[BYTE_SELECT_WIDTH-1:0] == BYTE_SELECT_WIDTH'(lane);
+    end
+  end
+
+  always_comb begin
+    span = '0;
+    for (int word = 0; word < PAYLOAD_WORDS; word++) begin
+      for (int slot = 0; slot < SPAN_WORDS && word + slot < PAYLOAD_WORDS; slot++) begin
+        span[slot*WORD_WIDTH+:WORD_WIDTH] |=
+            held_r[(word+slot)*WORD_WIDTH+:WORD_WIDTH] & {WORD_WIDTH{word_hot[word]}};
       end
     end
   end
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign held_window = window_shift[WINDOW_WIDTH-1:0];
+  always_comb begin
+    held_window = '0;
+    for (int lane = 0; lane < WORD_BYTES; lane++) begin
+      held_window |= span[lane*8+:WINDOW_WIDTH] & {WINDOW_WIDTH{byte_hot[lane]}};
+    end
+  end
+
   assign held_hdr = held_window[HDR_WIDTH-1:0];
   assign held_start = end_t'(position_r) + FIRST_DATA;
   assign held_stop = held_start + end_t'(held_hdr.length);
@@ -168,7 +186,6 @@ module bl_flit_rx_unpack #(
     item_hdr = held_hdr;
     item_start = held_start;
     item_stop = held_stop;
-    item_tail = held_window[WINDOW_WIDTH-1:HDR_WIDTH];
     if (!held_item && straddle_r) begin
       item_continuation = 1'b1;
       item_hdr = straddle_hdr_r;
@@ -178,7 +195,6 @@ module bl_flit_rx_unpack #(
       item_hdr = first_hdr;
       item_start = FIRST_DATA;
       item_stop = first_stop;
-      item_tail = i_flit[WINDOW_WIDTH-1:HDR_WIDTH];
     end
   end
 
@@ -199,9 +215,13 @@ module bl_flit_rx_unpack #(
     end
   end
 
+  // tunnel bytes from the window or the waiting flit, cleared past the length
   for (genvar position = 0; position < TUNNEL_SEG_BYTES; position++) begin : g_tunnel_data
+    logic keep;
+    assign keep = offset_t'(position) < item_hdr.length;
     assign tunnel_data[position*8+:8] =
-        item_tail[position*8+:8] & {8{offset_t'(position) < item_hdr.length}};
+        (held_window[HDR_WIDTH+position*8+:8] & {8{keep && held_item}}) |
+        (i_flit[HDR_WIDTH+position*8+:8] & {8{keep && !held_item}});
   end
 
   // walk state
@@ -246,11 +266,9 @@ module bl_flit_rx_unpack #(
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       piece_valid_r <= 1'b0;
-      tun_valid_r <= 1'b0;
       proto_errors_r <= '0;
     end else begin
       piece_valid_r <= item_valid && !item_tunnel;
-      tun_valid_r <= item_valid && item_tunnel;
       proto_errors_r <= 2'(held_valid_r && held_bad && !i_flush) +
           2'(take && !straddle_r && first_bad);
     end
@@ -264,17 +282,6 @@ module bl_flit_rx_unpack #(
     stop_r <= piece_stop;
   end
 
-  bl_clock_gate u_tunnel_gate (
-    .i_clk    (i_clk),
-    .i_en     (item_valid && item_tunnel),
-    .i_test_en(1'b0),
-    .o_gclk   (tunnel_gclk)
-  );
-
-  always_ff @(posedge tunnel_gclk) begin
-    tunnel_data_r <= tunnel_data;
-  end
-
   // outputs
   assign o_piece_mask = below(stop_r) & ~below(start_r);
 
@@ -285,9 +292,10 @@ module bl_flit_rx_unpack #(
   assign o_piece_data = held_r;
   assign o_piece_offset = start_r;
 
-  assign o_tun_seg_valid = tun_valid_r;
-  assign o_tun_seg_hdr = hdr_out_r;
-  assign o_tun_seg_data = tunnel_data_r;
+  // tunnel segments leave in the cycle they are walked, so their data needs no register
+  assign o_tun_seg_valid = item_valid && item_tunnel;
+  assign o_tun_seg_hdr = item_hdr;
+  assign o_tun_seg_data = tunnel_data;
 
   assign o_proto_errors = proto_errors_r;
 
@@ -329,9 +337,6 @@ module bl_flit_rx_unpack #(
     o_piece_data
   ));
 
-  a_one_piece :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) !(o_piece_valid && o_tun_seg_valid));
-
   a_first_before_last :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_piece_valid |-> o_piece_first == !segment_open_r);
@@ -346,7 +351,7 @@ module bl_flit_rx_unpack #(
 
   a_tunnel_whole :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tun_seg_valid |-> o_piece_first && o_piece_last);
+    o_tun_seg_valid |-> !item_continuation && item_fits);
 `endif
 
 endmodule
