@@ -142,7 +142,9 @@ tunnel segment is presented in the walk cycle itself.
    * - ``o_piece_valid``
      - one piece this cycle. There is no ready signal.
    * - ``o_piece_hdr``
-     - the segment header, on every piece of the segment
+     - with ``o_piece_first``, the segment header. It is undefined on a
+       continuation piece, whose header the consumer has kept from the first
+       piece.
    * - ``o_piece_first``
      - the piece carries the header
    * - ``o_piece_last``
@@ -358,21 +360,56 @@ Area and timing
    * - held flit, unrotated pieces
      - 1,785
      - 8,400
-     - 8,320
+     - 7,979
+   * - one-hot header window, tunnel segments unregistered, no straddle
+       header
+     - 1,664
+     - 10,678
+     - 7,540
 
-The ASAP7 figures come from the reference flow's synthesis step run on this
-unit alone, with the project's library settings and without ``ABC_AREA``.
-The CRC takes about 2,100 of the ASAP7 cells and the 1,785 flip-flops one
-cell each. About 300 are buffers that separate output ports driven by one
-net (the INIT and TIME fields, the two header outputs), which a flat
-synthesis does not need. Tunnel extraction (the 12 window bytes past the
-header, the select of the first item's bytes, the clearing mask and the
-output register) costs about 1,400 cells, and the header part of the window
-most of the remaining logic. The unit stays about twice its budget of 4,200
+The ASAP7 figures of the last two rows come from ``make cells
+MAP=asap7``, which maps the unit alone with the reference flow's abc script
+and without ``ABC_AREA``. The first row comes from the flow's synthesis step.
+Two runs of that mapping on RTL that differs by a few gates can differ by
+about 100 cells, so only larger steps are meaningful. The generic count
+rose with the one-hot window because Yosys's generic library has no AND-OR
 cells.
 
-OpenSTA on the same netlist, with the project's constraints, the slow corner
-and no placement, gives a worst register-to-register arrival of 0.95 ns (the
-walk position through the window to the tunnel data register) against the
-2.5 ns period, and 0.37 ns from the piece registers to ``o_piece_mask``.
-``make synth`` and layout have not been run on this version.
+The last version splits up as follows, from mappings of the unit with parts
+removed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - ASAP7 cells
+   * - CRC-32 tree over one beat with its seed select
+     - 2,100
+   * - flit storage (beat-0, flit and held registers)
+     - 1,152
+   * - peer credit counts (flip-flops, one AND-OR cell per bit, gates)
+     - 580
+   * - time registers
+     - 130
+   * - tunnel extraction (12 window bytes past the header, first-item bytes,
+       clearing, output drivers)
+     - 1,550
+   * - header window and walk control
+     - 1,470
+   * - remaining check, pulse and message logic
+     - 560
+
+The unit stays near twice its budget of 4,200 cells. The CRC, the flit
+storage and the credit counts alone come to about 3,800. The CRC tree has to
+take 256 bits in every cycle because flits can arrive back to back, so a
+128-bit tree cannot keep up. The parity equations hold 4,456 terms, which
+would take 4,424 two-input XOR cells unshared, and the mapped tree needs less
+than half of that. The flit storage is the least that
+the piece rule allows (see Flit storage). The credit counts are stored only
+here, and ``bl_sched`` reads them without a copy.
+
+OpenSTA on the unit-alone netlist of the last version, with a 2.5 ns clock,
+zero input and output delays, the slow corner and no placement, gives a
+worst register-to-register arrival of 0.97 ns and 0.98 ns from the walk
+position to ``o_tun_seg_data``, which leaves 1.5 ns for the tag match in
+``bl_tunnel``. ``make synth`` and layout have not been run on this version.

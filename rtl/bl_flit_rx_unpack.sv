@@ -93,7 +93,6 @@ module bl_flit_rx_unpack #(
 
   // segment straddling into the next flit
   logic straddle_r;
-  seg_hdr_t straddle_hdr_r;
   offset_t straddle_rest_r;
 
   // item at the walk position
@@ -181,18 +180,17 @@ module bl_flit_rx_unpack #(
   assign first_pad = first_hdr.channel == CH_PAD;
   assign first_bad = !first_pad && item_bad(first_hdr.channel, first_hdr.length, first_stop);
 
+  // a continuation piece carries no header, so o_piece_hdr is undefined on it
+  assign item_hdr = held_item ? held_hdr : first_hdr;
+  assign item_continuation = !held_item && straddle_r;
+
   always_comb begin
-    item_continuation = 1'b0;
-    item_hdr = held_hdr;
     item_start = held_start;
     item_stop = held_stop;
-    if (!held_item && straddle_r) begin
-      item_continuation = 1'b1;
-      item_hdr = straddle_hdr_r;
+    if (item_continuation) begin
       item_start = '0;
       item_stop = end_t'(straddle_rest_r);
     end else if (!held_item) begin
-      item_hdr = first_hdr;
       item_start = FIRST_DATA;
       item_stop = first_stop;
     end
@@ -245,7 +243,6 @@ module bl_flit_rx_unpack #(
 
   always_ff @(posedge i_clk) begin
     if (item_valid && !item_fits) begin
-      straddle_hdr_r <= item_hdr;
       straddle_rest_r <= offset_t'(item_stop - FLIT_END);
     end
   end
