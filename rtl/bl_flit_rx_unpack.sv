@@ -33,6 +33,7 @@ module bl_flit_rx_unpack #(
   localparam int unsigned WORD_BYTES = 8;
   localparam int unsigned WORD_WIDTH = WORD_BYTES * 8;
   localparam int unsigned BYTE_SELECT_WIDTH = $clog2(WORD_BYTES);
+  localparam int unsigned WORD_SELECT_WIDTH = OFFSET_WIDTH - BYTE_SELECT_WIDTH;
   localparam int unsigned PAYLOAD_WORDS = FLIT_PAYLOAD_BYTES / WORD_BYTES;
   localparam int unsigned SPAN_WORDS = (WORD_BYTES - 1 + WINDOW_WIDTH / 8 + WORD_BYTES - 1) / WORD_BYTES;
   localparam int unsigned SPAN_WIDTH = SPAN_WORDS * WORD_WIDTH;
@@ -136,12 +137,12 @@ module bl_flit_rx_unpack #(
   offset_t stop_r;
   logic [1:0] proto_errors_r;
 
-  // Header window at the walk position: the three words that hold it, then
-  // the byte within the first. Both selects are one-hot AND-OR, which maps to
-  // fewer cells than a binary shifter.
+  // The header window is taken from the three words that hold it and then
+  // from its first byte within them. Both selects are one-hot AND-OR terms,
+  // which map to fewer cells than a binary shifter.
   always_comb begin
     for (int word = 0; word < PAYLOAD_WORDS; word++) begin
-      word_hot[word] = position_r[OFFSET_WIDTH-1:BYTE_SELECT_WIDTH] == (OFFSET_WIDTH - BYTE_SELECT_WIDTH)'(word);
+      word_hot[word] = position_r[OFFSET_WIDTH-1:BYTE_SELECT_WIDTH] == WORD_SELECT_WIDTH'(word);
     end
     for (int lane = 0; lane < WORD_BYTES; lane++) begin
       byte_hot[lane] = position_r[BYTE_SELECT_WIDTH-1:0] == BYTE_SELECT_WIDTH'(lane);
@@ -186,13 +187,13 @@ module bl_flit_rx_unpack #(
 
   always_comb begin
     item_start = held_start;
-    item_stop = held_stop;
+    item_stop  = held_stop;
     if (item_continuation) begin
       item_start = '0;
-      item_stop = end_t'(straddle_rest_r);
+      item_stop  = end_t'(straddle_rest_r);
     end else if (!held_item) begin
       item_start = FIRST_DATA;
-      item_stop = first_stop;
+      item_stop  = first_stop;
     end
   end
 
@@ -262,7 +263,7 @@ module bl_flit_rx_unpack #(
   // piece registers
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      piece_valid_r <= 1'b0;
+      piece_valid_r  <= 1'b0;
       proto_errors_r <= '0;
     end else begin
       piece_valid_r <= item_valid && !item_tunnel;
