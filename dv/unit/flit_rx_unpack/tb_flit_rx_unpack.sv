@@ -297,6 +297,7 @@ module tb_flit_rx_unpack;
   // delivered pieces and tunnel segments against the model
   int delivered = 0;
   int tunnels = 0;
+  int tunnel_beside_piece = 0;
   int proto_seen = 0;
   bit open = 1'b0;
   int open_offset;
@@ -350,6 +351,11 @@ module tb_flit_rx_unpack;
         delivered++;
         open = 1'b0;
       end
+    end
+    // a tunnel segment is presented in its walk cycle, beside the piece
+    // walked the cycle before, so the piece above was checked first
+    if (rst_n && tun_valid && piece_valid) begin
+      tunnel_beside_piece++;
     end
     if (rst_n && tun_valid) begin
       if (open || expected.size() == 0 || tun_hdr != expected[0].hdr) begin
@@ -416,11 +422,13 @@ module tb_flit_rx_unpack;
         fail($sformatf("no tunnel header sent at offset %0d", p));
       end
     end
-    if (continuations == 0 || empty_first_pieces == 0 || empty_flits == 0) begin
+    if (continuations == 0 || empty_first_pieces == 0 || empty_flits == 0 ||
+        tunnel_beside_piece == 0) begin
       fail("a flit shape was never sent");
     end
     $display("RESULT segments %0d", delivered);
     $display("RESULT tunnel_segments %0d", tunnels);
+    $display("RESULT tunnel_beside_piece %0d", tunnel_beside_piece);
     $display("RESULT continuations %0d", continuations);
     $display("RESULT empty_first_pieces %0d", empty_first_pieces);
     $display("RESULT empty_flits %0d", empty_flits);
