@@ -284,7 +284,8 @@ Flush
 the straddle state, the waiting flit and the walk, and sets
 ``o_peer_credit`` to zero. A DATA flit in the check stage in the same cycle
 is not accepted, and no item is walked in that cycle, so no piece follows
-the flush. A piece presented in the flush cycle itself was walked before it.
+the flush. A piece presented in the flush cycle itself was walked before it,
+and no tunnel segment is presented in the flush cycle.
 
 Protocol error pulses
 ---------------------
