@@ -29,11 +29,12 @@ A flit whose beat 0 is sampled in cycle ``t`` moves through these stages.
        register, and the CRC is carried over beat 1.
    * - ``t+2``
      - CRC and sequence check, credit and ack update, go-back-N update. An
-       accepted DATA flit can have its first item walked in this cycle.
+       accepted DATA flit can have its first item walked in this cycle, and a
+       tunnel segment walked here is on ``o_tun_seg_*`` at once.
    * - ``t+3``
      - event pulses, ``o_peer_*``, ``o_init_*``, ``o_time_*`` and
-       ``o_ack_seq`` are visible. The first piece is on ``o_piece_*`` or
-       ``o_tun_seg_*`` if the walker was idle.
+       ``o_ack_seq`` are visible. The first piece is on ``o_piece_*`` if the
+       walker was idle.
 
 A new flit can enter every second cycle. The flit register is written only
 in the beat 1 cycle, so a flit stays in it for at least the two cycles after
@@ -115,8 +116,11 @@ every cycle it looks at exactly one item:
 * While the held flit has an item at the walk position, that item is walked.
   The header is read from a 15-byte window of the held flit at the position
   (the 3 header bytes and the 12 bytes that a tunnel segment can carry). The
-  window is one shifter over the held register, largest step first, which
-  amounts to a word select followed by a funnel shift within the word.
+  window is a word select followed by a byte select. The upper three bits of
+  the position pick the three 8-byte words that contain the window, and the
+  lower three bits pick its first byte within them. Both selects are decoded
+  one-hot and built as AND-OR terms, which map to fewer cells than a binary
+  shifter over the same bytes.
 * Otherwise, in the same cycle, the walker takes the waiting flit. Its first
   item is the rest of the segment that straddled out of the previous DATA
   flit, or else the header at offset 0, read at a fixed position. The flit is
@@ -126,8 +130,9 @@ The held flit has no item left when the walk position points at padding
 (channel 31) or a malformed header, or when the last item left fewer than
 three bytes or straddled into the next flit. A flit therefore takes as many
 walk cycles as it has pieces, or one cycle when it has none, and no cycle is
-lost between flits. A walked item is presented on the piece or tunnel
-outputs in the next cycle, while the held register still holds its flit.
+lost between flits. A walked stream piece is presented on the piece outputs
+in the next cycle, while the held register still holds its flit. A walked
+tunnel segment is presented in the walk cycle itself.
 
 .. list-table:: Piece outputs to ``bl_rxbuf``
    :header-rows: 1
@@ -137,7 +142,9 @@ outputs in the next cycle, while the held register still holds its flit.
    * - ``o_piece_valid``
      - one piece this cycle. There is no ready signal.
    * - ``o_piece_hdr``
-     - the segment header, on every piece of the segment
+     - with ``o_piece_first``, the segment header. It is undefined on a
+       continuation piece, whose header the consumer has kept from the first
+       piece.
    * - ``o_piece_first``
      - the piece carries the header
    * - ``o_piece_last``
@@ -173,10 +180,14 @@ Tunnel segments
 
 A tunnel segment (channel 16 or 17) takes a walk cycle like any other item.
 Its data is the tail of the header window (or payload bytes 3 to 14 when it
-is the first item of its flit), bytes past the length are cleared, and the
-result is registered on ``o_tun_seg_data`` with data byte 0 in bits 7:0.
-``o_tun_seg_hdr`` is the same register as ``o_piece_hdr``, and
-``o_tun_seg_valid`` and ``o_piece_valid`` are never high together.
+is the first item of its flit), with bytes past the length cleared, and data
+byte 0 is in bits 7:0 of ``o_tun_seg_data``. The segment is handed over in
+the walk cycle, not registered, so ``o_tun_seg_valid``, ``o_tun_seg_hdr`` and
+``o_tun_seg_data`` are combinational from the walk position and the held
+and waiting flits. ``bl_tunnel`` registers what it keeps. Because the piece
+outputs are one cycle behind the walk, ``o_tun_seg_valid`` can be high in
+the same cycle as ``o_piece_valid`` of the item walked before it. The two
+go to different units and share no state.
 
 Malformed headers
 ~~~~~~~~~~~~~~~~~
@@ -273,7 +284,8 @@ Flush
 the straddle state, the waiting flit and the walk, and sets
 ``o_peer_credit`` to zero. A DATA flit in the check stage in the same cycle
 is not accepted, and no item is walked in that cycle, so no piece follows
-the flush. A piece presented in the flush cycle itself was walked before it.
+the flush. A piece presented in the flush cycle itself was walked before it,
+and no tunnel segment is presented in the flush cycle.
 
 Protocol error pulses
 ---------------------
@@ -308,15 +320,13 @@ Assertions
        register is written again
    * - ``a_piece_data_stable``
      - ``o_piece_data`` does not change between two pieces of one flit
-   * - ``a_one_piece``
-     - at most one piece or tunnel segment per cycle
    * - ``a_first_before_last``
      - a segment starts with a first piece, and a piece without first
        continues an open segment
    * - ``a_continuation_is_last``
      - a continuation piece always ends its segment
    * - ``a_tunnel_whole``
-     - a tunnel segment is handed over as one piece
+     - a tunnel segment is never a continuation and ends in its flit
    * - ``a_walk_in_flit``
      - the walk position never passes offset 53
 
@@ -351,21 +361,56 @@ Area and timing
    * - held flit, unrotated pieces
      - 1,785
      - 8,400
-     - 8,320
+     - 7,979
+   * - one-hot header window, tunnel segments unregistered, no straddle
+       header
+     - 1,664
+     - 10,678
+     - 7,540
 
-The ASAP7 figures come from the reference flow's synthesis step run on this
-unit alone, with the project's library settings and without ``ABC_AREA``.
-The CRC takes about 2,100 of the ASAP7 cells and the 1,785 flip-flops one
-cell each. About 300 are buffers that separate output ports driven by one
-net (the INIT and TIME fields, the two header outputs), which a flat
-synthesis does not need. Tunnel extraction (the 12 window bytes past the
-header, the select of the first item's bytes, the clearing mask and the
-output register) costs about 1,400 cells, and the header part of the window
-most of the remaining logic. The unit stays about twice its budget of 4,200
+The ASAP7 figures of the last two rows come from ``make cells
+MAP=asap7``, which maps the unit alone with the reference flow's abc script
+and without ``ABC_AREA``. The first row comes from the flow's synthesis step.
+Two runs of that mapping on RTL that differs by a few gates can differ by
+about 100 cells, so only larger steps are meaningful. The generic count
+rose with the one-hot window because Yosys's generic library has no AND-OR
 cells.
 
-OpenSTA on the same netlist, with the project's constraints, the slow corner
-and no placement, gives a worst register-to-register arrival of 0.95 ns (the
-walk position through the window to the tunnel data register) against the
-2.5 ns period, and 0.37 ns from the piece registers to ``o_piece_mask``.
-``make synth`` and layout have not been run on this version.
+The last version splits up as follows, from mappings of the unit with parts
+removed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - block
+     - ASAP7 cells
+   * - CRC-32 tree over one beat with its seed select
+     - 2,100
+   * - flit storage (beat-0, flit and held registers)
+     - 1,152
+   * - peer credit counts (flip-flops, one AND-OR cell per bit, gates)
+     - 580
+   * - time registers
+     - 130
+   * - tunnel extraction (12 window bytes past the header, first-item bytes,
+       clearing, output drivers)
+     - 1,550
+   * - header window and walk control
+     - 1,470
+   * - remaining check, pulse and message logic
+     - 560
+
+The unit stays near twice its budget of 4,200 cells. The CRC, the flit
+storage and the credit counts alone come to about 3,800. The CRC tree has to
+take 256 bits in every cycle because flits can arrive back to back, so a
+128-bit tree cannot keep up. The parity equations hold 4,456 terms, which
+would take 4,424 two-input XOR cells unshared, and the mapped tree needs less
+than half of that. The flit storage is the least that
+the piece rule allows (see Flit storage). The credit counts are stored only
+here, and ``bl_sched`` reads them without a copy.
+
+OpenSTA on the unit-alone netlist of the last version, with a 2.5 ns clock,
+zero input and output delays, the slow corner and no placement, gives a
+worst register-to-register arrival of 0.97 ns and 0.98 ns from the walk
+position to ``o_tun_seg_data``, which leaves 1.5 ns for the tag match in
+``bl_tunnel``. ``make synth`` and layout have not been run on this version.
