@@ -24,21 +24,30 @@ module bl_ingress #(
   output logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] o_slot_data,
   output logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][2:0] o_slot_end,
 
-  output logic              [NUM_CHANNELS-1:0]                                        o_desc_push,
-  output bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                                        o_desc,
-  output logic              [NUM_CHANNELS-1:0]                                        o_desc_done,
-  input  logic              [NUM_CHANNELS-1:0][                                  1:0] i_desc_free,
-  input  logic              [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS):0] i_region_head,
+  output logic [NUM_CHANNELS-1:0] o_desc_push,
+  output bl_pkg::seg_desc_t [NUM_CHANNELS-1:0] o_desc,
+  output logic [NUM_CHANNELS-1:0] o_desc_done,
+  input logic [NUM_CHANNELS-1:0][1:0] i_desc_free,
+  input logic [NUM_CHANNELS-1:0][$clog2(bl_pkg::SEGBUF_REGION_WORDS):0] i_region_head,
 
   output logic o_busy
 );
 
-  // hold timer limit, shared by the ports
-  logic [7:0] hold_limit;
+  // hold timer count and deadline, shared by the ports
+  logic [7:0] hold_now_r;
+  logic [7:0] hold_deadline;
   logic       hold_one;
 
-  assign hold_limit = i_hold_cycles - 8'd1;
-  assign hold_one   = i_hold_cycles <= 8'd1;
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      hold_now_r <= '0;
+    end else begin
+      hold_now_r <= hold_now_r + 8'd1;
+    end
+  end
+
+  assign hold_deadline = hold_now_r + i_hold_cycles - 8'd1;
+  assign hold_one      = i_hold_cycles <= 8'd1;
 
   logic [NUM_CHANNELS-1:0] port_busy;
 
@@ -46,31 +55,32 @@ module bl_ingress #(
     bl_ingress_port #(
       .CHANNEL(c)
     ) u_port (
-      .i_clk        (i_clk),
-      .i_rst_n      (i_rst_n),
-      .i_tvalid     (i_s_axis_tvalid[c]),
-      .o_tready     (o_s_axis_tready[c]),
-      .i_tdata      (i_s_axis_tdata[c]),
-      .i_tkeep      (i_s_axis_tkeep[c]),
-      .i_tlast      (i_s_axis_tlast[c]),
-      .i_tuser      (i_s_axis_tuser[c]),
-      .i_hold_limit (hold_limit),
-      .i_hold_one   (hold_one),
-      .o_wr_req     (o_wr_req[c]),
-      .o_wr_urgent  (o_wr_urgent[c]),
-      .o_wr_early   (o_wr_early[c]),
-      .o_wr_commit  (o_wr_commit[c]),
-      .o_wr_bank    (o_wr_bank[c]),
-      .o_wr_word    (o_wr_word[c]),
-      .i_wr_grant   (i_wr_grant[c]),
-      .o_slot_data  (o_slot_data[c]),
-      .o_slot_end   (o_slot_end[c]),
-      .o_desc_push  (o_desc_push[c]),
-      .o_desc       (o_desc[c]),
-      .o_desc_done  (o_desc_done[c]),
-      .i_desc_free  (i_desc_free[c]),
-      .i_region_head(i_region_head[c]),
-      .o_busy       (port_busy[c])
+      .i_clk          (i_clk),
+      .i_rst_n        (i_rst_n),
+      .i_tvalid       (i_s_axis_tvalid[c]),
+      .o_tready       (o_s_axis_tready[c]),
+      .i_tdata        (i_s_axis_tdata[c]),
+      .i_tkeep        (i_s_axis_tkeep[c]),
+      .i_tlast        (i_s_axis_tlast[c]),
+      .i_tuser        (i_s_axis_tuser[c]),
+      .i_hold_now     (hold_now_r),
+      .i_hold_deadline(hold_deadline),
+      .i_hold_one     (hold_one),
+      .o_wr_req       (o_wr_req[c]),
+      .o_wr_urgent    (o_wr_urgent[c]),
+      .o_wr_early     (o_wr_early[c]),
+      .o_wr_commit    (o_wr_commit[c]),
+      .o_wr_bank      (o_wr_bank[c]),
+      .o_wr_word      (o_wr_word[c]),
+      .i_wr_grant     (i_wr_grant[c]),
+      .o_slot_data    (o_slot_data[c]),
+      .o_slot_end     (o_slot_end[c]),
+      .o_desc_push    (o_desc_push[c]),
+      .o_desc         (o_desc[c]),
+      .o_desc_done    (o_desc_done[c]),
+      .i_desc_free    (i_desc_free[c]),
+      .i_region_head  (i_region_head[c]),
+      .o_busy         (port_busy[c])
     );
   end
 

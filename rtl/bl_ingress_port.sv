@@ -11,7 +11,8 @@ module bl_ingress_port #(
   input  logic                               i_tlast,
   input  logic [bl_pkg::AXIS_USER_WIDTH-1:0] i_tuser,
 
-  input logic [7:0] i_hold_limit,
+  input logic [7:0] i_hold_now,
+  input logic [7:0] i_hold_deadline,
   input logic       i_hold_one,
 
   output logic                                           o_wr_req,
@@ -42,12 +43,11 @@ module bl_ingress_port #(
   localparam int unsigned WORD_WIDTH = $clog2(SEGBUF_REGION_WORDS);
   localparam int unsigned PTR_WIDTH = WORD_WIDTH + 1;
   localparam int unsigned TAIL_WIDTH = PTR_WIDTH + BYTE_WIDTH;
-  localparam int unsigned TOTAL_WIDTH = SEG_LEN_WIDTH;
+  localparam int unsigned SEG_WORD_WIDTH = SEG_LEN_WIDTH - BYTE_WIDTH;
   localparam int unsigned BANK_WIDTH = $clog2(SEGBUF_BANKS);
   localparam logic [BANK_WIDTH-1:0] BANK_BASE = BANK_WIDTH'(CHANNEL % SEGBUF_BANKS);
-  localparam logic [TOTAL_WIDTH-1:0] SEG_FULL = TOTAL_WIDTH'(SEG_MAX_BYTES);
+  localparam logic [SEG_WORD_WIDTH-1:0] SEG_LAST_WORD = SEG_WORD_WIDTH'(SEG_WORDS_MAX - 1);
   localparam logic [PTR_WIDTH-1:0] REGION_LIMIT = PTR_WIDTH'(SEGBUF_REGION_WORDS);
-  localparam logic [BYTE_WIDTH-1:0] WORD_END = BYTE_WIDTH'(BYTES - 1);
   localparam int unsigned WAIT_WIDTH = $clog2(INGRESS_SLOTS + 1);
 
   logic tready_r;
@@ -55,16 +55,15 @@ module bl_ingress_port #(
   logic [PTR_WIDTH-1:0] next_r;
   logic [WAIT_WIDTH-1:0] waiting_r;
   logic inflight_r;
-  logic [SEG_LEN_WIDTH-1:0] seg_len_r;
+  logic [SEG_WORD_WIDTH-1:0] seg_words_r;
   logic mid_packet_r;
   logic in_packet_r;
   logic [AXIS_USER_WIDTH-1:0] tuser_r;
-  logic [7:0] age_r;
-  logic expire_r;
+  logic [7:0] deadline_r;
+  logic expired_r;
   logic pend_r;
   seg_desc_t pend_desc_r;
   logic [INGRESS_SLOTS-1:0] end_flag_r;
-  logic [INGRESS_SLOTS-1:0][BYTE_WIDTH-1:0] slot_end_r;
 
   // accepted beat
   logic accept;
@@ -72,8 +71,7 @@ module bl_ingress_port #(
   logic [PTR_WIDTH-1:0] tail_word;
   logic [BYTE_WIDTH-1:0] tail_byte;
   logic [COUNT_WIDTH-1:0] fill;
-  logic [TOTAL_WIDTH-1:0] total;
-  logic [TOTAL_WIDTH-1:0] rest;
+  logic [SEG_LEN_WIDTH-1:0] total;
   logic [TAIL_WIDTH-1:0] end_pos;
   logic [PTR_WIDTH-1:0] close_word;
   logic [AXIS_USER_WIDTH-1:0] packet_tuser;
@@ -94,12 +92,11 @@ module bl_ingress_port #(
     end
   end
 
-  // the control decisions compare the kept-byte count with limits taken
-  // from registers, so the input port sees only the count and a comparison
-  // ahead of the decision logic. The adders feed registers only.
-  logic [COUNT_WIDTH-1:0] word_room;
-  logic [TOTAL_WIDTH-1:0] segment_room;
-  logic [TOTAL_WIDTH-1:0] double_room;
+  // every segment starts on a word boundary, so the open segment's length is
+  // its word count followed by the fill byte, and one small add of the fill
+  // byte and the kept-byte count decides every limit
+  logic seg_open;
+  logic seg_last_word;
   logic word_filled;
   logic fill_aligned;
   logic total_zero;
@@ -107,46 +104,44 @@ module bl_ingress_port #(
   logic pass_full;
   logic reach_double;
 
-  assign word_room = COUNT_WIDTH'(BYTES) - COUNT_WIDTH'(tail_byte);
-  assign segment_room = SEG_FULL - seg_len_r;
-  assign double_room = SEG_FULL - TOTAL_WIDTH'(BYTES) - seg_len_r;
-  assign word_filled = count >= word_room;
-  assign fill_aligned = count == word_room || (tail_byte == '0 && count == '0);
-  assign total_zero = seg_len_r == '0 && count == '0;
-  assign reach_full = TOTAL_WIDTH'(count) >= segment_room;
-  assign pass_full = TOTAL_WIDTH'(count) > segment_room;
-  assign reach_double = seg_len_r >= SEG_FULL - TOTAL_WIDTH'(BYTES)
-      || TOTAL_WIDTH'(count) >= double_room;
+  assign fill          = COUNT_WIDTH'(tail_byte) + count;
+  assign seg_open      = seg_words_r != '0 || tail_byte != '0;
+  assign seg_last_word = seg_words_r == SEG_LAST_WORD;
+  assign word_filled   = fill[BYTE_WIDTH];
+  assign fill_aligned  = fill[BYTE_WIDTH-1:0] == '0;
+  assign total_zero    = seg_words_r == '0 && fill == '0;
+  assign reach_full    = seg_last_word && word_filled;
+  assign pass_full     = reach_full && !fill_aligned;
+  assign reach_double  = seg_last_word || (seg_words_r == SEG_LAST_WORD - 1'b1 && word_filled);
 
-  assign fill = COUNT_WIDTH'(tail_byte) + count;
-  assign total = seg_len_r + TOTAL_WIDTH'(count);
-  assign end_pos = tail_r + TAIL_WIDTH'(count);
-  assign close_word = end_pos[TAIL_WIDTH-1:BYTE_WIDTH] + PTR_WIDTH'(end_pos[BYTE_WIDTH-1:0] != '0);
-  assign packet_tuser = in_packet_r ? tuser_r : i_tuser;
+  assign total         = {seg_words_r + SEG_WORD_WIDTH'(word_filled), fill[BYTE_WIDTH-1:0]};
+  assign end_pos       = {tail_word + PTR_WIDTH'(word_filled), fill[BYTE_WIDTH-1:0]};
+  assign close_word    = end_pos[TAIL_WIDTH-1:BYTE_WIDTH] + PTR_WIDTH'(!fill_aligned);
+  assign packet_tuser  = in_packet_r ? tuser_r : i_tuser;
 
-  // compaction into the buffer; each byte loads from one network position
+  // compaction into the buffer
   logic [BYTES-1:0][7:0] packed_bytes;
-  logic [BYTES-1:0] position_load;
   logic [BYTES-1:0] open_position;
 
   bl_ingress_pack u_pack (
     .i_data  (i_tdata),
     .i_keep  (i_tkeep),
     .i_offset(tail_byte),
-    .o_data  (packed_bytes),
-    .o_valid (position_load)
+    .o_data  (packed_bytes)
   );
 
   assign open_position = {BYTES{1'b1}} << tail_byte;
 
+  // an accepted beat loads every free byte, kept or not. Bytes past the
+  // fill are free, and so is the other slot in mid-word, because no word
+  // waits then. The enables therefore come from registers and TVALID only.
   for (genvar s = 0; s < INGRESS_SLOTS; s++) begin : g_slot
     for (genvar p = 0; p < BYTES; p++) begin : g_byte
       logic byte_load;
       logic byte_clk;
       logic [7:0] byte_r;
 
-      // positions at or above the fill offset belong to the open word
-      assign byte_load = accept && position_load[p] && (open_position[p] == (tail_word[0] == 1'(s)));
+      assign byte_load = accept && (open_position[p] == (tail_word[0] == 1'(s)));
 
       bl_clock_gate u_gate (
         .i_clk    (i_clk),
@@ -165,7 +160,7 @@ module bl_ingress_port #(
 
   // closes of this cycle, oldest first: the pending close, then at 56 bytes,
   // then at TLAST or on the hold timer
-  logic open_r;
+  logic hold_match;
   logic expire;
   logic close_full;
   logic close_end;
@@ -182,23 +177,21 @@ module bl_ingress_port #(
   logic close_push;
   logic close_take;
 
-  assign open_r = seg_len_r != '0;
-  assign expire = open_r ? expire_r : i_hold_one;
-  assign close_full = reach_full;
-  assign rest = close_full ? total - SEG_FULL : total;
-  assign close_end = (accept && i_tlast) || (expire && !close_full && !total_zero);
-  assign close_rest = pass_full && ((accept && i_tlast) || i_hold_one);
-  assign room = i_desc_free != 2'd0;
+  assign hold_match     = expired_r || i_hold_now == deadline_r;
+  assign expire         = i_hold_one || (seg_open && hold_match);
+  assign close_full     = reach_full;
+  assign close_end      = (accept && i_tlast) || (expire && !close_full && !total_zero);
+  assign close_rest     = pass_full && ((accept && i_tlast) || i_hold_one);
+  assign room           = i_desc_free != 2'd0;
 
   // a zero-length segment shares the last word of the segment before it, so
   // it waits until that segment is done
-  assign pend_push = pend_r && room && (pend_desc_r.length != '0 || end_flag_r == '0);
-  assign pend_free = !pend_r || pend_push;
+  assign pend_push      = pend_r && room && (pend_desc_r.length != '0 || end_flag_r == '0);
+  assign pend_free      = !pend_r || pend_push;
   // the pending segment ends where the open one starts, so it is complete
   // when no more words wait than the open segment has filled
-  assign pend_last_slot = !(tail_word[0] ^ seg_len_r[BYTE_WIDTH]);
-  assign pend_done      = pend_desc_r.length == '0
-      || SEG_LEN_WIDTH'(waiting_r) <= SEG_LEN_WIDTH'(seg_len_r[SEG_LEN_WIDTH-1:BYTE_WIDTH]);
+  assign pend_last_slot = !(tail_word[0] ^ seg_words_r[0]);
+  assign pend_done      = pend_desc_r.length == '0 || SEG_WORD_WIDTH'(waiting_r) <= seg_words_r;
 
   always_comb begin
     close_desc       = '0;
@@ -206,7 +199,7 @@ module bl_ingress_port #(
     close_desc.tuser = packet_tuser;
     if (close_full) begin
       close_desc.length = SEG_LEN_WIDTH'(SEG_MAX_BYTES);
-      close_desc.eop    = accept && i_tlast && rest == '0;
+      close_desc.eop    = accept && i_tlast && fill_aligned;
       close_last_slot   = tail_word[0];
     end else begin
       close_desc.length = total;
@@ -250,7 +243,7 @@ module bl_ingress_port #(
     pend_desc_nxt = pend_desc_r;
     if (close_rest) begin
       pend_nxt             = 1'b1;
-      pend_desc_nxt.length = rest;
+      pend_desc_nxt.length = SEG_LEN_WIDTH'(fill[BYTE_WIDTH-1:0]);
       pend_desc_nxt.sop    = 1'b0;
       pend_desc_nxt.eop    = accept && i_tlast;
       pend_desc_nxt.tuser  = packet_tuser;
@@ -261,20 +254,23 @@ module bl_ingress_port #(
   end
 
   // open segment and fill position
-  logic [SEG_LEN_WIDTH-1:0] seg_len_nxt;
+  logic [SEG_WORD_WIDTH-1:0] seg_words_nxt;
+  logic seg_open_nxt;
   logic mid_packet_nxt;
   logic [TAIL_WIDTH-1:0] tail_nxt;
 
   assign word_closed = (close_take && !close_full) || close_rest;
   assign words_added = WAIT_WIDTH'(word_filled) + WAIT_WIDTH'(word_closed && !fill_aligned);
-  assign word_done   = word_filled || (word_closed && (tail_byte != '0 || count != '0));
+  assign word_done   = word_filled || (word_closed && fill != '0);
   assign tail_nxt    = word_closed ? {close_word, BYTE_WIDTH'(0)} : end_pos;
 
   always_comb begin
     if (close_full) begin
-      seg_len_nxt = close_rest ? '0 : rest;
+      seg_words_nxt = '0;
+      seg_open_nxt  = !close_rest && !fill_aligned;
     end else begin
-      seg_len_nxt = close_take ? '0 : total;
+      seg_words_nxt = close_take ? '0 : total[SEG_LEN_WIDTH-1:BYTE_WIDTH];
+      seg_open_nxt  = !close_take && !total_zero;
     end
 
     if (close_rest) begin
@@ -297,7 +293,7 @@ module bl_ingress_port #(
   // never the byte count.
   logic grant_used;
 
-  assign o_wr_req = waiting_r != '0 || accept || (expire_r && open_r);
+  assign o_wr_req = waiting_r != '0 || accept || (seg_open && (hold_match || i_hold_one));
   assign o_wr_early = waiting_r == '0;
   assign grant_used = i_wr_grant && (waiting_r != '0 || word_done);
   assign waiting_nxt = waiting_r + words_added - WAIT_WIDTH'(grant_used);
@@ -315,19 +311,6 @@ module bl_ingress_port #(
   end
 
   assign o_wr_word = next_r[WORD_WIDTH-1:0];
-
-  // last byte of each word that becomes ready for writing
-  logic [INGRESS_SLOTS-1:0][BYTE_WIDTH-1:0] slot_end_nxt;
-
-  always_comb begin
-    slot_end_nxt = slot_end_r;
-    if (word_done) begin
-      slot_end_nxt[tail_word[0]] = fill[BYTE_WIDTH] ? WORD_END : BYTE_WIDTH'(fill - 1'b1);
-    end
-    if (fill[BYTE_WIDTH] && fill[BYTE_WIDTH-1:0] != '0 && word_closed) begin
-      slot_end_nxt[!tail_word[0]] = BYTE_WIDTH'(fill[BYTE_WIDTH-1:0] - 1'b1);
-    end
-  end
 
   // segment-end flags; the word written this cycle reports its segment done
   logic [INGRESS_SLOTS-1:0] end_flag_nxt;
@@ -351,17 +334,26 @@ module bl_ingress_port #(
   assign o_desc      = push_desc;
   assign o_desc_done = written_end || push_done;
 
-  // hold timer, counted from the cycle of the segment's first byte
-  logic [7:0] age_nxt;
+  // hold timer: a deadline on the shared cycle count, loaded in the cycle of
+  // the segment's first byte. The match is kept once seen, because the count
+  // wraps while a deferred close waits.
+  logic hold_restart;
+  logic expired_nxt;
+  logic deadline_clk;
 
-  always_comb begin
-    if (seg_len_nxt == '0) begin
-      age_nxt = '0;
-    end else if (open_r && !close_full) begin
-      age_nxt = age_r + 8'd1;
-    end else begin
-      age_nxt = 8'd1;
-    end
+  assign hold_restart = seg_open_nxt && (!seg_open || close_full);
+  assign expired_nxt  = seg_open_nxt && !hold_restart && hold_match;
+
+  bl_clock_gate u_deadline_gate (
+    .i_clk    (i_clk),
+    .i_en     (hold_restart),
+    .i_test_en(1'b0),
+    .o_gclk   (deadline_clk)
+  );
+
+  // read only while a segment is open, which loads it first
+  always_ff @(posedge deadline_clk) begin
+    deadline_r <= i_hold_deadline;
   end
 
   // registered ready: buffer, region and descriptor room for any next beat.
@@ -407,41 +399,38 @@ module bl_ingress_port #(
       next_r       <= '0;
       waiting_r    <= '0;
       inflight_r   <= 1'b0;
-      seg_len_r    <= '0;
+      seg_words_r  <= '0;
       mid_packet_r <= 1'b0;
       in_packet_r  <= 1'b0;
       tuser_r      <= '0;
-      age_r        <= '0;
-      expire_r     <= 1'b0;
+      expired_r    <= 1'b0;
       pend_r       <= 1'b0;
       pend_desc_r  <= '0;
       end_flag_r   <= '0;
-      slot_end_r   <= '0;
     end else begin
       tready_r     <= tready_nxt;
       tail_r       <= tail_nxt;
       next_r       <= next_nxt;
       waiting_r    <= waiting_nxt;
       inflight_r   <= grant_used;
-      seg_len_r    <= seg_len_nxt;
+      seg_words_r  <= seg_words_nxt;
       mid_packet_r <= mid_packet_nxt;
       if (accept) begin
         in_packet_r <= !i_tlast;
         tuser_r     <= packet_tuser;
       end
-      age_r       <= age_nxt;
-      expire_r    <= age_nxt >= i_hold_limit;
+      expired_r   <= expired_nxt;
       pend_r      <= pend_nxt;
       pend_desc_r <= pend_desc_nxt;
       end_flag_r  <= end_flag_nxt;
-      slot_end_r  <= slot_end_nxt;
     end
   end
 
+  // every word is written whole; bytes past a segment's end are never read
   assign o_tready = tready_r && i_rst_n;
   assign o_wr_commit = inflight_r;
-  assign o_slot_end = slot_end_r;
-  assign o_busy = waiting_r != '0 || inflight_r || seg_len_r != '0 || pend_r || end_flag_r != '0;
+  assign o_slot_end = '1;
+  assign o_busy = waiting_r != '0 || inflight_r || seg_open || pend_r || end_flag_r != '0;
 
 `ifndef SYNTHESIS
   logic [PTR_WIDTH-1:0] used_words;
@@ -477,13 +466,13 @@ module bl_ingress_port #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_rest |-> close_push)
   else $error("ingress port %0d: second close without room", CHANNEL);
 
-  a_segment_aligned :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_len_r[BYTE_WIDTH-1:0] == tail_byte)
-  else $error("ingress port %0d: segment length and fill disagree", CHANNEL);
+  a_open_slot_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept |-> waiting_r <= WAIT_WIDTH'(1))
+  else $error("ingress port %0d: beat accepted over two waiting words", CHANNEL);
 
   a_segment_length :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) 32'(seg_len_r) < SEG_MAX_BYTES)
-  else $error("ingress port %0d: open segment of %0d bytes", CHANNEL, seg_len_r);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) seg_words_r <= SEG_LAST_WORD)
+  else $error("ingress port %0d: open segment of %0d words", CHANNEL, seg_words_r);
 
   a_one_done :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(written_end && push_done))
