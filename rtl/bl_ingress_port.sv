@@ -52,7 +52,6 @@ module bl_ingress_port #(
 
   logic tready_r;
   logic [TAIL_WIDTH-1:0] tail_r;
-  logic [PTR_WIDTH-1:0] next_r;
   logic [WAIT_WIDTH-1:0] waiting_r;
   logic inflight_r;
   logic [SEG_WORD_WIDTH-1:0] seg_words_r;
@@ -284,7 +283,7 @@ module bl_ingress_port #(
 
   // word requests, one word at a time in order
   logic [WAIT_WIDTH-1:0] waiting_nxt;
-  logic [PTR_WIDTH-1:0] next_nxt;
+  logic [WORD_WIDTH-1:0] next_word;
   logic [BANK_WIDTH-1:0] bank;
 
   // with no word waiting, a port that takes a beat asks early for the bank of
@@ -301,23 +300,23 @@ module bl_ingress_port #(
   // the waiting word keeps the buffer from taking a full beat, or it ends a
   // closed segment
   assign o_wr_urgent = waiting_r > WAIT_WIDTH'(1) || (waiting_r != '0 && tail_byte != '0)
-      || end_flag_r[next_r[0]];
-  assign bank = next_r[BANK_WIDTH-1:0] + BANK_BASE;
-  assign next_nxt = next_r + PTR_WIDTH'(grant_used);
+      || end_flag_r[next_word[0]];
+  assign next_word = tail_word[WORD_WIDTH-1:0] - WORD_WIDTH'(waiting_r);
+  assign bank = next_word[BANK_WIDTH-1:0] + BANK_BASE;
 
   always_comb begin
     o_wr_bank       = '0;
     o_wr_bank[bank] = 1'b1;
   end
 
-  assign o_wr_word = next_r[WORD_WIDTH-1:0];
+  assign o_wr_word = next_word;
 
   // segment-end flags; the word written this cycle reports its segment done
   logic [INGRESS_SLOTS-1:0] end_flag_nxt;
   logic written_slot;
   logic written_end;
 
-  assign written_slot = !next_r[0];
+  assign written_slot = !next_word[0];
   assign written_end  = inflight_r && end_flag_r[written_slot];
 
   always_comb begin
@@ -351,27 +350,38 @@ module bl_ingress_port #(
     .o_gclk   (deadline_clk)
   );
 
-  // read only while a segment is open, which loads it first
+  // not reset: read only while a segment is open, and its first byte loads it
   always_ff @(posedge deadline_clk) begin
     deadline_r <= i_hold_deadline;
+  end
+
+  // not reset: read only inside a packet or while a close is pending
+  always_ff @(posedge i_clk) begin
+    tuser_r <= packet_tuser;
+    pend_desc_r <= pend_desc_nxt;
   end
 
   // registered ready: buffer, region and descriptor room for any next beat.
   // A beat can close two segments only when the open one may reach 56 bytes.
   logic tready_nxt;
   logic [PTR_WIDTH-1:0] used_now;
-  logic [INGRESS_SLOTS+1:0] region_fits;
+  logic [INGRESS_SLOTS:0] region_fits;
+  logic [WAIT_WIDTH-1:0] region_need;
   logic span_two;
 
   assign span_two = !word_closed && !fill_aligned;
   assign used_now = tail_word - i_region_head;
 
-  // words that still fit in the region, from registers
+  // words that still fit in the region, from registers. A word closed in this
+  // cycle and a partly filled word count alike, so the need does not depend
+  // on the close.
   always_comb begin
-    for (int k = 0; k <= INGRESS_SLOTS + 1; k++) begin
+    for (int k = 0; k <= INGRESS_SLOTS; k++) begin
       region_fits[k] = used_now < REGION_LIMIT - PTR_WIDTH'(k);
     end
   end
+
+  assign region_need = WAIT_WIDTH'(word_filled) + WAIT_WIDTH'(!fill_aligned);
 
   always_comb begin
     logic slots_ok;
@@ -381,7 +391,7 @@ module bl_ingress_port #(
     logic desc_ok;
 
     slots_ok   = span_two ? waiting_nxt == '0 : waiting_nxt <= WAIT_WIDTH'(1);
-    region_ok  = region_fits[WAIT_WIDTH'(words_added)+WAIT_WIDTH'(span_two)];
+    region_ok  = region_fits[region_need];
     entry_ok   = i_desc_free == 2'd2 || (i_desc_free == 2'd1 && !push);
     two_closes = !close_full && !close_take && reach_double;
     if (pend_nxt) begin
@@ -396,33 +406,27 @@ module bl_ingress_port #(
     if (!i_rst_n) begin
       tready_r     <= 1'b1;
       tail_r       <= '0;
-      next_r       <= '0;
       waiting_r    <= '0;
       inflight_r   <= 1'b0;
       seg_words_r  <= '0;
       mid_packet_r <= 1'b0;
       in_packet_r  <= 1'b0;
-      tuser_r      <= '0;
       expired_r    <= 1'b0;
       pend_r       <= 1'b0;
-      pend_desc_r  <= '0;
       end_flag_r   <= '0;
     end else begin
       tready_r     <= tready_nxt;
       tail_r       <= tail_nxt;
-      next_r       <= next_nxt;
       waiting_r    <= waiting_nxt;
       inflight_r   <= grant_used;
       seg_words_r  <= seg_words_nxt;
       mid_packet_r <= mid_packet_nxt;
       if (accept) begin
         in_packet_r <= !i_tlast;
-        tuser_r     <= packet_tuser;
       end
-      expired_r   <= expired_nxt;
-      pend_r      <= pend_nxt;
-      pend_desc_r <= pend_desc_nxt;
-      end_flag_r  <= end_flag_nxt;
+      expired_r  <= expired_nxt;
+      pend_r     <= pend_nxt;
+      end_flag_r <= end_flag_nxt;
     end
   end
 
@@ -441,8 +445,7 @@ module bl_ingress_port #(
   else $error("ingress port %0d: grant without a request", CHANNEL);
 
   a_waiting :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    waiting_r <= WAIT_WIDTH'(INGRESS_SLOTS) && PTR_WIDTH'(waiting_r) == PTR_WIDTH'(tail_word - next_r))
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) waiting_r <= WAIT_WIDTH'(INGRESS_SLOTS))
   else $error("ingress port %0d: %0d words waiting", CHANNEL, waiting_r);
 
   a_slot_free :
