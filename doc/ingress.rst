@@ -5,9 +5,9 @@ Ingress
 each channel's byte stream into segments and writes the segment data into the
 channel's region of the segment buffer, one 8-byte word at a time. Each port
 owns a 16-byte compacting buffer, which is also its two-entry skid buffer, a
-compaction network and a few counters. There is no logic shared between the
-ports apart from the hold-timer limit. The write arbiters and the bank write
-selects live in ``bl_segbuf``.
+compaction network and a few counters. The ports share only the hold-timer
+count and deadline. The write arbiters and the bank write selects live in
+``bl_segbuf``.
 
 .. list-table::
    :header-rows: 1
@@ -15,12 +15,12 @@ selects live in ``bl_segbuf``.
    * - module
      - contents
    * - ``bl_ingress``
-     - the 16 ports, the hold-timer limit, ``o_busy``
+     - the 16 ports, the hold-timer count and deadline, ``o_busy``
    * - ``bl_ingress_port``
      - buffer, fill position, word requests, open segment, hold timer,
        pending close, segment-done flags and ``TREADY`` of one port
    * - ``bl_ingress_pack``
-     - the compress-and-rotate network of one port
+     - the compaction network of one port
 
 Buffer and compaction
 ---------------------
@@ -31,21 +31,27 @@ to be written. The fill position is the region byte address where the next
 kept byte goes (word with wrap bit, and byte). A beat accepted in cycle ``t``
 is written into the buffer at the end of cycle ``t``:
 
-#. The kept bytes of the beat are packed down to bytes 0 upward in three
-   stages. Stage ``s`` moves a byte down by ``2^s`` when bit ``s`` of the
-   number of null bytes below it is set. That number never falls as the byte
-   index rises, so two bytes never meet in a stage.
-#. The packed bytes are rotated up by the byte part of the fill position in
-   three more stages.
-#. Network output ``p`` goes to byte ``p`` of the open word when ``p`` is at
-   or above the fill byte, and to byte ``p`` of the other slot otherwise.
-   Each of the 16 buffer bytes therefore has one source and loads through its
-   own ``bl_clock_gate``, enabled only for the kept bytes of an accepted beat.
+#. Each kept byte ``i`` of the beat is given the destination ``(f + n) mod
+   8``, where ``f`` is the fill byte and ``n`` the number of kept bytes below
+   ``i``.
+#. Network output ``p`` is the OR of the input bytes whose destination is
+   ``p``, each ANDed with its select. At most one select is set, and an
+   output that no kept byte reaches is zero.
+#. Output ``p`` goes to byte ``p`` of the open word when ``p`` is at or above
+   the fill byte, and to byte ``p`` of the other slot otherwise. Each of the
+   16 buffer bytes therefore has one source and loads through its own
+   ``bl_clock_gate``.
+
+An accepted beat loads every buffer byte that holds nothing still needed,
+whether or not a kept byte lands there: the open word from the fill byte up,
+and in mid-word the other slot below the fill byte, which then holds no
+waiting word. The gate enables therefore depend on TVALID and registers only,
+never on TKEEP.
 
 A word is ready for writing when it is complete, or when a segment closes
-inside it. Because a segment closes at word granularity, every written word
-holds bytes 0 to ``e`` of the word, and the port keeps ``e`` per slot for the
-write mask.
+inside it. The word is written whole. Bytes after the end of a segment are
+stale, and they are never read, because the next segment starts in the next
+word and the reader masks each word by the segment length.
 
 Word writes
 -----------
@@ -64,7 +70,12 @@ and the port then raises ``o_wr_commit`` in the write cycle. An unused grant
 costs the bank one idle cycle and no write. This way a word can be written in
 the cycle after the beat that completes it, which a port needs to take a beat
 every cycle in mid-word, while only TVALID and the registered ``TREADY`` reach
-the arbiters from the input port.
+the arbiters from the input port. A port also asks early, from registers, in
+the cycles in which the hold close of its open segment is due.
+
+The arbiters choose among early requests from registered information only, so
+TVALID of one port never reaches the grant of another. An early request that
+is not chosen is not granted, and its word is then written as a waiting word.
 
 ``bl_segbuf`` answers in the same cycle. The slot that holds a port's word for
 bank ``b`` is always slot ``(b - c) mod 2``, so the bank select in
@@ -82,22 +93,28 @@ up on one bank, and a round-robin order serves some blocked ports last.
    * - signal
      - meaning
    * - ``wr_req[c]``, ``wr_bank[c]``, ``wr_word[c]``
-     - port ``c`` asks for one bank (one-hot) to write region word ``wr_word``
+     - port ``c`` asks for one bank (one-hot) to write region word
+       ``wr_word``. ``wr_req`` is high whenever a word waits.
    * - ``wr_urgent[c]``
      - the request is served before the requests without it. Once raised it
        stays up with the request until the grant.
    * - ``wr_early[c]``
-     - the request is for a word that may become ready in this cycle. It is
-       served after all other requests and may drop without a grant.
+     - high whenever no word waits, with or without a request, and low while
+       a word waits. It is a decode of port registers. A request with
+       ``wr_early`` high is for a word that may become ready in this cycle,
+       is served after all other requests and may drop without a grant.
    * - ``wr_commit[c]``
      - in the cycle after a grant, the word is written. Low after an unused
        early grant, and the bank then does not write.
    * - ``wr_grant[c]``
      - combinational answer in the same cycle. The word is written in the
        next cycle from the port's slot.
-   * - ``slot_data[c][s]``, ``slot_end[c][s]``
-     - the buffer of port ``c`` as stored, and the last byte index of the
-       word in each slot. Bank ``b`` only reads slot ``(b - c) mod 2``.
+   * - ``slot_data[c][s]``
+     - the buffer of port ``c`` as stored. Bank ``b`` only reads slot
+       ``(b - c) mod 2``.
+   * - ``slot_end[c][s]``
+     - always 7, so every word is written whole. The signal will be removed
+       together with the bank write mask.
    * - ``desc_push[c]``, ``desc[c]``
      - a closed segment of channel ``c``, pushed at most one per cycle into
        the channel's descriptor queue while an entry is free. Its words may
@@ -115,9 +132,12 @@ Segments
 --------
 
 Every segment starts on a word boundary, so a close inside a word moves the
-fill position to the next word. The port holds the length of the open segment,
+fill position to the next word. The port holds the number of whole words in
+the open segment, whose length is then that number followed by the fill byte,
 whether the packet has had a segment closed already (for sop) and the packet's
-TUSER, taken from its first beat.
+TUSER, taken from its first beat. The limits of a beat (word complete, 56
+bytes reached or passed, 48 bytes reached) follow from the carry and the low
+bits of the fill byte plus the kept-byte count, and from the word count.
 
 .. list-table::
    :header-rows: 1
@@ -144,13 +164,24 @@ of those cycles together with any beat of that cycle. A close at 56 bytes in
 that cycle takes the place of the hold close, and the left-over bytes start a
 new timer.
 
+``bl_ingress`` keeps one free-running 8-bit count and computes the count plus
+``HOLD_CYCLES - 1``. A port stores that sum as its deadline in the cycle of
+the segment's first byte, and the hold close is due from the cycle in which
+the count equals the deadline. The port keeps a flag once the two have
+matched, because a close that has to wait for a descriptor entry can wait
+longer than the count takes to wrap. With ``HOLD_CYCLES`` at 1 every segment
+is due in the cycle of its first byte.
+
 A close is pushed into the descriptor queue at once when an entry is free.
 Otherwise, and for the second close of a beat, it becomes the port's pending
 close, which is pushed first as soon as an entry is free. Its bytes are
 already in place, so the port keeps accepting beats into the next segment
 while the close is pending. A zero-length segment shares the last word of the
 segment before it, so it waits as the pending close until that segment is
-done.
+done. The pending close holds its length, sop and eop. Its TUSER is
+taken from the port's TUSER register when it is pushed, which happens at the
+latest in the cycle of the next accepted beat, so the register still holds
+the TUSER of the close's packet.
 
 The segment-done report needs one flag per slot. When a pushed segment still
 has unwritten words, the flag of the slot that holds its last word is set, and
@@ -194,56 +225,58 @@ Timing
 ------
 
 Inputs arrive late in the cycle, so the port keeps the logic behind them
-shallow. The kept-byte count enters the control only through comparisons with
-limits computed from registers (bytes left in the open word, bytes left
-before 56, bytes before a beat could close two segments), and the region
-check is a choice between four comparisons made from registers. The adders
-for the fill position and the segment length feed registers only. TVALID
-reaches the write arbiters through the early request, and the grant returns
-to the waiting counter and the ``TREADY`` register. The compaction network is
-three 2:1 stages behind the destination count (the offset plus a prefix count
-of TKEEP), and ends at the buffer bytes and their clock-gate enables. The bank
-select in ``bl_segbuf`` starts at the registered grant.
+shallow. TKEEP enters the control only through the kept-byte count and one
+4-bit add with the fill byte, whose carry and low bits decide every limit. The
+region check picks one of three comparisons made from registers by that carry
+and those low bits. TVALID reaches the write arbiters through the early
+request, and the grant returns to the waiting counter and the ``TREADY``
+register. The compaction network is the destination count (the fill byte
+plus a prefix count of TKEEP), a 3-bit compare per select and one AND-OR
+level, and it ends at the buffer bytes. The clock-gate enables come from
+TVALID and registers only. The bank select in ``bl_segbuf`` starts at the
+registered grant.
 
-A synthesis of an earlier version with the early request taken from the byte
-count failed by up to 564 ps from TKEEP to ``TREADY`` and into the arbiters.
-With the present structure, ``make synth`` and its post-synthesis timing at
-the slow corner (inputs 1,000 ps into the 2,500 ps cycle, no wire load) leave
-106 ps of slack on the worst ingress path, from TVALID of one port through
-the arbiters to another port's ``TREADY`` register, and 148 ps into the
-arbiter state. No placed or routed timing has been run.
+The path from TVALID of one port through the arbiters to the ``TREADY``
+register of another port is the tightest of the design. A synthesis of the
+previous version passed it by 67 ps at the slow corner before placement, and
+a later synthesis of the same ingress RTL failed it by 186 ps, so the early
+requests of other ports must not reach a port's grant through the arbiters.
+``make synth`` has not been run on this version.
 
 Area
 ----
 
-.. list-table:: Generic Yosys cells (``make cells``), full build
+.. list-table:: ASAP7 cells (``make cells MAP=asap7``), full build
    :header-rows: 1
 
    * - part
      - cells
      - flops
    * - ``bl_ingress`` in all
-     - 15,899
-     - 3,008
-   * - ``bl_ingress_port``, one instance
-     - 999
-     - 188
+     - 17,111
+     - 2,728
+   * - ``bl_ingress_port``, one instance mapped alone
+     - 1,054
+     - 170
    * - buffer bytes and their clock gates, per port
      - 144
      - 128
-   * - compress-and-rotate data stages, per port
-     - about 200
+   * - compaction network, per port
+     - about 430
      - 0
-   * - destination counts, valid tags, fill, segment and descriptor state,
-       hold timer, requests and ``TREADY``, per port
-     - about 650
-     - 60
+   * - fill position, open segment, pending close, hold deadline, requests,
+       segment-done flags and ``TREADY``, per port
+     - about 480
+     - 42
 
-``make synth`` maps the unit to 23,014 ASAP7 cells (3,008 flops, 256 clock
-gates, about 1,760 buffers), against a budget of 12,500. The flow maps each
-2:1 stage of the network to about two cells per bit and buffers the
-high-fanout fill and select nets. The buffer and the network are the parts
-the plan fixes, so the unit stays above its line.
+The network and control rows come from mapping the port with and without the
+network. The budget of the unit is 12,500 cells, about 780 a port, so the unit
+is about 4,600 cells over it. The buffer and the network alone take about 570
+of the 780. The network is an AND-OR crossbar rather than a log-depth network
+of 2:1 stages because the mapping merges the stages of such a network and took
+about 600 cells a port for it. Equivalent forms of the port RTL map to totals
+for the unit that differ by up to about 300 cells, so smaller differences
+between versions are not significant.
 
 Assertions
 ----------
@@ -256,12 +289,12 @@ Assertions
    * - ``bl_ingress``
      - a grant only for a request, one bank per request
    * - ``bl_ingress_port``
-     - at most two words waiting and the waiting count equal to the fill word
-       minus the next word, a beat in mid-word only with no word waiting, the
-       region never overfilled, a push only with a free entry, every close of
-       an accepted beat placed, a second close always pushed first, segment
-       length and fill byte agree, open segment below 56 bytes, at most one
-       done report per cycle, pushed lengths at most 56 and zero only with eop
+     - at most two words waiting, at most one when a beat is accepted and
+       none when it is accepted in mid-word, the region never overfilled, a
+       push only with a free entry, every close of an accepted beat placed, a
+       second close always pushed first, the open segment at most six whole
+       words, at most one done report per cycle, pushed lengths at most 56
+       and zero only with eop
 
 Verification
 ------------

@@ -61,7 +61,9 @@ module bl_ingress_port #(
   logic [7:0] deadline_r;
   logic expired_r;
   logic pend_r;
-  seg_desc_t pend_desc_r;
+  logic [SEG_LEN_WIDTH-1:0] pend_length_r;
+  logic pend_sop_r;
+  logic pend_eop_r;
   logic [INGRESS_SLOTS-1:0] end_flag_r;
 
   // accepted beat
@@ -185,12 +187,12 @@ module bl_ingress_port #(
 
   // a zero-length segment shares the last word of the segment before it, so
   // it waits until that segment is done
-  assign pend_push      = pend_r && room && (pend_desc_r.length != '0 || end_flag_r == '0);
+  assign pend_push      = pend_r && room && (pend_length_r != '0 || end_flag_r == '0);
   assign pend_free      = !pend_r || pend_push;
   // the pending segment ends where the open one starts, so it is complete
   // when no more words wait than the open segment has filled
   assign pend_last_slot = !(tail_word[0] ^ seg_words_r[0]);
-  assign pend_done      = pend_desc_r.length == '0 || SEG_WORD_WIDTH'(waiting_r) <= seg_words_r;
+  assign pend_done      = pend_length_r == '0 || SEG_WORD_WIDTH'(waiting_r) <= seg_words_r;
 
   always_comb begin
     close_desc       = '0;
@@ -219,36 +221,52 @@ module bl_ingress_port #(
   logic push_slot;
 
   assign push = pend_push || close_push;
-  assign push_desc = pend_push ? pend_desc_r : close_desc;
+  // a pending close is pushed at the latest with the next accepted beat, so
+  // TUSER is still the one of its packet
+  always_comb begin
+    push_desc = close_desc;
+    if (pend_push) begin
+      push_desc.length = pend_length_r;
+      push_desc.sop    = pend_sop_r;
+      push_desc.eop    = pend_eop_r;
+      push_desc.tuser  = tuser_r;
+    end
+  end
+
   assign push_slot = pend_push ? pend_last_slot : close_last_slot;
   assign push_done = push && (pend_push ? pend_done
       : !close_full && (total_zero || (waiting_r == '0 && words_added == '0)));
 
   // pending close
   logic pend_nxt;
-  seg_desc_t pend_desc_nxt;
+  logic [SEG_LEN_WIDTH-1:0] pend_length_nxt;
+  logic pend_sop_nxt;
+  logic pend_eop_nxt;
   logic pend_nonzero;
 
   always_comb begin
     if (close_rest || (close_take && !close_push)) begin
       pend_nonzero = close_rest || close_full || !total_zero;
     end else begin
-      pend_nonzero = pend_desc_r.length != '0;
+      pend_nonzero = pend_length_r != '0;
     end
   end
 
   always_comb begin
-    pend_nxt      = pend_r && !pend_push;
-    pend_desc_nxt = pend_desc_r;
+    pend_nxt        = pend_r && !pend_push;
+    pend_length_nxt = pend_length_r;
+    pend_sop_nxt    = pend_sop_r;
+    pend_eop_nxt    = pend_eop_r;
     if (close_rest) begin
-      pend_nxt             = 1'b1;
-      pend_desc_nxt.length = SEG_LEN_WIDTH'(fill[BYTE_WIDTH-1:0]);
-      pend_desc_nxt.sop    = 1'b0;
-      pend_desc_nxt.eop    = accept && i_tlast;
-      pend_desc_nxt.tuser  = packet_tuser;
+      pend_nxt        = 1'b1;
+      pend_length_nxt = SEG_LEN_WIDTH'(fill[BYTE_WIDTH-1:0]);
+      pend_sop_nxt    = 1'b0;
+      pend_eop_nxt    = accept && i_tlast;
     end else if (close_take && !close_push) begin
-      pend_nxt      = 1'b1;
-      pend_desc_nxt = close_desc;
+      pend_nxt        = 1'b1;
+      pend_length_nxt = close_desc.length;
+      pend_sop_nxt    = close_desc.sop;
+      pend_eop_nxt    = close_desc.eop;
     end
   end
 
@@ -357,8 +375,12 @@ module bl_ingress_port #(
 
   // not reset: read only inside a packet or while a close is pending
   always_ff @(posedge i_clk) begin
-    tuser_r <= packet_tuser;
-    pend_desc_r <= pend_desc_nxt;
+    if (accept) begin
+      tuser_r <= packet_tuser;
+    end
+    pend_length_r <= pend_length_nxt;
+    pend_sop_r    <= pend_sop_nxt;
+    pend_eop_r    <= pend_eop_nxt;
   end
 
   // registered ready: buffer, region and descriptor room for any next beat.
@@ -464,6 +486,9 @@ module bl_ingress_port #(
   a_close_taken :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && close_valid |-> close_take)
   else $error("ingress port %0d: a beat's close found no room", CHANNEL);
+  a_pend_first :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) accept && pend_r |-> pend_push)
+  else $error("ingress port %0d: beat accepted before the pending close", CHANNEL);
 
   a_rest_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) close_rest |-> close_push)
