@@ -372,7 +372,8 @@ The ASAP7 figures of the last two rows come from ``make cells
 MAP=asap7``, which maps the unit alone with the reference flow's abc script
 and without ``ABC_AREA``. The first row comes from the flow's synthesis step.
 Two runs of that mapping on RTL that differs by a few gates can differ by
-about 100 cells, so only larger steps are meaningful. The generic count
+about 100 cells, so only larger steps are meaningful. Mapped with the flow's
+area script instead, the last two versions come to 9,054 and 8,544 cells. The generic count
 rose with the one-hot window because Yosys's generic library has no AND-OR
 cells.
 
