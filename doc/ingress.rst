@@ -112,9 +112,6 @@ up on one bank, and a round-robin order serves some blocked ports last.
    * - ``slot_data[c][s]``
      - the buffer of port ``c`` as stored. Bank ``b`` only reads slot
        ``(b - c) mod 2``.
-   * - ``slot_end[c][s]``
-     - always 7, so every word is written whole. The signal will be removed
-       together with the bank write mask.
    * - ``desc_push[c]``, ``desc[c]``
      - a closed segment of channel ``c``, pushed at most one per cycle into
        the channel's descriptor queue while an entry is free. Its words may

@@ -133,7 +133,6 @@ module bl_d2d #(
   logic [NUM_CHANNELS-1:0][$clog2(SEGBUF_REGION_WORDS)-1:0] wr_word;
   logic [NUM_CHANNELS-1:0] wr_grant;
   logic [NUM_CHANNELS-1:0][INGRESS_SLOTS-1:0][AXIS_DATA_WIDTH-1:0] slot_data;
-  logic [NUM_CHANNELS-1:0][INGRESS_SLOTS-1:0][2:0] slot_end;
   logic [NUM_CHANNELS-1:0] desc_push;
   seg_desc_t [NUM_CHANNELS-1:0] desc_in;
   logic [NUM_CHANNELS-1:0] desc_done;
@@ -335,7 +334,6 @@ module bl_d2d #(
     .o_wr_word      (wr_word),
     .i_wr_grant     (wr_grant),
     .o_slot_data    (slot_data),
-    .o_slot_end     (slot_end),
     .o_desc_push    (desc_push),
     .o_desc         (desc_in),
     .o_desc_done    (desc_done),
@@ -357,7 +355,6 @@ module bl_d2d #(
     .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),
     .i_slot_data      (slot_data),
-    .i_slot_end       (slot_end),
     .i_desc_push      (desc_push),
     .i_desc           (desc_in),
     .i_desc_done      (desc_done),

@@ -22,7 +22,6 @@ module bl_ingress #(
   input  logic [NUM_CHANNELS-1:0]                                          i_wr_grant,
 
   output logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] o_slot_data,
-  output logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][2:0] o_slot_end,
 
   output logic [NUM_CHANNELS-1:0] o_desc_push,
   output bl_pkg::seg_desc_t [NUM_CHANNELS-1:0] o_desc,
@@ -74,7 +73,6 @@ module bl_ingress #(
       .o_wr_word      (o_wr_word[c]),
       .i_wr_grant     (i_wr_grant[c]),
       .o_slot_data    (o_slot_data[c]),
-      .o_slot_end     (o_slot_end[c]),
       .o_desc_push    (o_desc_push[c]),
       .o_desc         (o_desc[c]),
       .o_desc_done    (o_desc_done[c]),

@@ -24,7 +24,6 @@ module bl_ingress_port #(
   input  logic                                           i_wr_grant,
 
   output logic [bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] o_slot_data,
-  output logic [bl_pkg::INGRESS_SLOTS-1:0][                        2:0] o_slot_end,
 
   output logic                                                      o_desc_push,
   output bl_pkg::seg_desc_t                                         o_desc,
@@ -455,7 +454,6 @@ module bl_ingress_port #(
   // every word is written whole; bytes past a segment's end are never read
   assign o_tready = tready_r && i_rst_n;
   assign o_wr_commit = inflight_r;
-  assign o_slot_end = '1;
   assign o_busy = waiting_r != '0 || inflight_r || seg_open || pend_r || end_flag_r != '0;
 
 `ifndef SYNTHESIS

@@ -13,7 +13,6 @@ module bl_segbuf #(
   output logic [NUM_CHANNELS-1:0]                                          o_wr_grant,
 
   input  logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] i_slot_data,
-  input logic [NUM_CHANNELS-1:0][bl_pkg::INGRESS_SLOTS-1:0][2:0] i_slot_end,
 
   input  logic              [NUM_CHANNELS-1:0]                                        i_desc_push,
   input  bl_pkg::seg_desc_t [NUM_CHANNELS-1:0]                                        i_desc,
@@ -58,7 +57,6 @@ module bl_segbuf #(
   logic [SEGBUF_BANKS-1:0]                   bank_wr_en;
   logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] bank_wr_addr;
   logic [SEGBUF_BANKS-1:0][   WORD_BITS-1:0] bank_wr_data;
-  logic [SEGBUF_BANKS-1:0][   WORD_BITS-1:0] bank_wr_bits;
 
   // write arbiters, one per bank
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_req;
@@ -168,22 +166,15 @@ module bl_segbuf #(
   // (b - c) mod 2 of port c, so each port has one source per bank.
   always_comb begin
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
-      logic [BYTE_WIDTH-1:0] last;
-
       bank_wr_en[b]   = 1'b0;
       bank_wr_data[b] = '0;
-      last            = '0;
       for (int c = 0; c < NUM_CHANNELS; c++) begin
         if (select_r[b][c]) begin
           bank_wr_en[b]   = bank_wr_en[b] | i_wr_commit[c];
           bank_wr_data[b] = bank_wr_data[b] | i_slot_data[c][(b+SEGBUF_BANKS-c%SEGBUF_BANKS)%2];
-          last            = last | i_slot_end[c][(b+SEGBUF_BANKS-c%SEGBUF_BANKS)%2];
         end
       end
       bank_wr_en[b] = bank_wr_en[b] && granted_r[b];
-      for (int i = 0; i < WORD_BYTES; i++) begin
-        bank_wr_bits[b][i*8+:8] = {8{BYTE_WIDTH'(i) <= last}};
-      end
     end
   end
 
@@ -239,7 +230,7 @@ module bl_segbuf #(
       .i_wr_en  (bank_wr_en[b]),
       .i_wr_addr(bank_wr_addr[b]),
       .i_wr_data(bank_wr_data[b]),
-      .i_wr_mask(bank_wr_bits[b])
+      .i_wr_mask('1)
     );
   end
 

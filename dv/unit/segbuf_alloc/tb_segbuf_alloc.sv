@@ -26,7 +26,6 @@ module tb_segbuf_alloc;
   logic      [CHANNELS-1:0][      4:0]       wr_word;
   logic      [CHANNELS-1:0]                  wr_grant;
   logic      [CHANNELS-1:0][      1:0][63:0] slot_data;
-  logic      [CHANNELS-1:0][      1:0][ 2:0] slot_end;
   logic      [CHANNELS-1:0]                  desc_push;
   seg_desc_t [CHANNELS-1:0]                  desc_in;
   logic      [CHANNELS-1:0]                  desc_done;
@@ -63,7 +62,6 @@ module tb_segbuf_alloc;
     .i_wr_word        (wr_word),
     .o_wr_grant       (wr_grant),
     .i_slot_data      (slot_data),
-    .i_slot_end       (slot_end),
     .i_desc_push      (desc_push),
     .i_desc           (desc_in),
     .i_desc_done      (desc_done),
@@ -206,7 +204,6 @@ module tb_segbuf_alloc;
     wr_bank         = '0;
     wr_word         = '0;
     slot_data       = '0;
-    slot_end        = '0;
     desc_push       = '0;
     desc_in         = '0;
     desc_done       = '0;
@@ -515,13 +512,11 @@ module tb_segbuf_alloc;
         for (int i = 0; i < 8; i++) begin
           slot_data[c][slot][8*i+:8] = (i <= item.last) ? item.data[i] : 8'($urandom);
         end
-        slot_end[c][slot] = 3'(item.last);
       end
       // free slots carry garbage, but a slot written in this cycle keeps its word
       for (int slot = 0; slot < 2; slot++) begin
         if (!slot_loaded[c][slot] && cycle >= slot_free_at[c][slot]) begin
           slot_data[c][slot] = {$urandom, $urandom};
-          slot_end[c][slot]  = 3'($urandom);
         end
       end
     end
