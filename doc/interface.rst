@@ -696,7 +696,8 @@ may hold an access for wait states. Fields not listed read as zero.
      - RW
      - 32
      - 7:0 hold timer in cycles, 1 to 255. A write of 0 is refused with
-       PSLVERR.
+       PSLVERR. A new value applies to segments opened after the write,
+       except that 1 ends the hold time of every open segment at once.
    * - 0x024
      - REPLAY_TIMEOUT
      - RW
