@@ -33,9 +33,11 @@ after the last word of segment ``n``.
 Ingress to segment buffer
 -------------------------
 
-Each ingress port asks for the bank of its waiting word and writes it with a
-byte mask when its bank's round-robin arbiter in ``bl_segbuf`` grants it. The
-granted port's word reaches the bank through one one-hot select per bank. A
+Each ingress port asks for the bank of its waiting word and writes the whole
+word when its bank's write arbiter in ``bl_segbuf`` grants it. Bytes past the
+end of a segment's last word are never read, because the transmitter masks
+each word by the segment length. The granted port's word reaches the bank
+through one one-hot select per bank. A
 closed segment becomes a descriptor that ``bl_segbuf`` shows to the scheduler
 only after the segment's last word is written. The signals are listed in
 ``ingress.rst`` (Word writes).
@@ -102,15 +104,18 @@ Receiver to RX buffer
 ---------------------
 
 ``bl_flit_rx`` hands over at most one segment piece per cycle. A piece is the
-part of a segment that lies in one flit. ``piece_hdr`` is the segment header.
-``piece_first`` marks the piece that carries the header, and the RX buffer
-takes a slot for it. ``piece_last`` marks the piece that carries the last data
-byte, and the RX buffer links the segment to its channel then. A zero-length
-segment is one piece with both set and an empty mask. ``piece_data`` byte
-``k`` is byte ``k`` of the segment and ``piece_mask`` selects the bytes this
-piece carries. The RX buffer has no ready signal and takes every piece.
-Tunnel segments (channels 16 and 17) never straddle a flit boundary and go to
-``bl_tunnel`` whole on ``tun_seg_*`` instead.
+part of a segment that lies in one flit. ``piece_first`` marks the piece that
+carries the header, and ``piece_hdr`` and ``piece_offset`` (the payload offset
+of the segment's first data byte) are defined only with it. The RX buffer
+takes a slot for a first piece. ``piece_last`` marks the piece that carries
+the last data byte, and the RX buffer links the segment to its channel then.
+A zero-length segment is one piece with both set and an empty mask. Piece
+data is not moved: ``piece_data`` is the flit payload as received, and
+``piece_mask`` selects the payload bytes that belong to the piece. The RX
+buffer writes payload word ``j`` to data bank ``j`` of the slot. The RX buffer
+has no ready signal and takes every piece. Tunnel segments (channels 16 and
+17) never straddle a flit boundary and go to ``bl_tunnel`` whole on
+``tun_seg_*`` instead, in the cycle the header walk reaches them.
 
 Go-back-N state
 ---------------

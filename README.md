@@ -24,8 +24,8 @@ low-power idle and an APB4 register file. One instance,
 - 16 ingress ports, each with a 16-byte compacting buffer that is its skid
   buffer, null-byte compaction in one network per port, and segment close at
   TLAST, at 56 bytes and on the hold timer.
-- A 4 KiB segment buffer in four skewed banks with a round-robin write
-  arbiter per bank and a read allocator.
+- A 4 KiB segment buffer in four skewed banks with a write arbiter per bank
+  and a read allocator.
 - Deficit round-robin by programmed rate, reserved and shared-pool credits
   with a per-channel cap, and the 80% admission check.
 - Flit assembly in a three-flit buffer with the piece rule, fresh ack and
