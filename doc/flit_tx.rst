@@ -206,7 +206,11 @@ flit needs that buffer, which still holds the flit waiting to be sent, so
 every straddling flit waits for the flit ahead of it to start. With two
 buffers the four channels of ``rate_quad`` each carried about 870 of their
 1,433 bytes per 256 cycles, and the worst latency of the ``latency`` test was
-169 cycles.
+169 cycles. Moving a complete flit out of its buffer earlier would not help,
+because the wait is for the flit's own words. A flit is complete no sooner
+than three cycles after its last grant, while the next flit, which needs its
+buffer, fills in one or two, so two buffers give about one flit per three
+cycles against the 2.65 that 70% load needs.
 
 CRC
 ---
@@ -531,50 +535,43 @@ receiver and channel.
 Results
 -------
 
-The generic counts come from ``make cells``. The ASAP7 counts per block are
-from Yosys with abc mapping onto the SS RVT libraries of the platform, outside
-the full flow, so they only estimate what ``make synth`` reports. The
-reference flow's synthesis step, run on this unit alone with the flow
-configuration of ``syn/`` and the unit as top, maps it to 19,374 standard
-cells (2,004 flops and 169 clock gates) and the replay macro.
+The counts below come from ``make cells MAP=asap7``, which maps a block alone
+on the slow-corner ASAP7 libraries with the flow's abc script. A block mapped
+alone has its ports as primary inputs and outputs, so the block counts do not
+add up to the unit count. The reference flow's synthesis step, run on this
+unit alone with the flow configuration of ``syn/`` and the unit as top, maps
+it to 19,374 standard cells (2,004 flops and 169 clock gates) and the replay
+macro.
 
 .. list-table::
    :header-rows: 1
 
    * - block
-     - generic cells
-     - ASAP7 cells (estimate)
+     - ASAP7 cells
+     - flops
    * - whole unit
-     - 29,668 (2,004 flops)
-     - 17,431
-   * - assembly buffer (``bl_flit_tx_asm``)
-     - 20,740 (1,344 flops)
-     - 10,546
-   * - CRC (``bl_flit_tx_crc``)
-     - 2,578
-     - 2,685
-   * - credit field (``bl_flit_tx_credit``)
-     - 1,539 (142 flops)
-     - 974
-   * - planner (``bl_flit_tx_plan``)
-     - 909 (60 flops)
-     - 708
-   * - replay control (``bl_flit_tx_replay``)
-     - 551 (52 flops)
-     - 513
-   * - flit choice, payloads, header, TIME stamp and PHY register, by
-       difference
-     - 3,351
-     - about 1,000
+     - 18,508
+     - 2,004
+   * - assembly buffer (``bl_flit_tx_asm``), alone
+     - 16,656
+     - 1,344
+   * - CRC (``bl_flit_tx_crc``), alone
+     - 2,235
+     - 32
+   * - credit field (``bl_flit_tx_credit``), alone
+     - 1,460
+     - 142
+   * - planner (``bl_flit_tx_plan``), alone
+     - 897
+     - 60
+   * - replay control (``bl_flit_tx_replay``), alone
+     - 761
+     - 52
 
-The last row is the whole unit less its submodules. Flattening lets logic
-merge across submodule boundaries, and abc's result moves by several hundred
-cells between small changes, so the ASAP7 figures are rough. Before this revision the unit
-counted 44,482 generic cells (2,718 flops) and about 24,700 ASAP7 cells by the
-same estimate, against 29,469 from ``make synth``. A full ``make synth`` of the
-adapter with the first three-flit version, before the payload sources were
-placed at their beat positions, gave 20,133 ASAP7 cells and 2,004 flops for
-the unit, with a worst setup slack of +315 ps for the design at the slow
+Before the area revision the unit counted 29,469 cells in ``make synth``. A
+full ``make synth`` of the adapter with the first three-flit version, before
+the payload sources were placed at their beat positions, gave 20,133 ASAP7
+cells and 2,004 flops for the unit, with a worst setup slack of +315 ps for the design at the slow
 corner before placement.
 
 .. list-table:: Top-level figures
@@ -583,20 +580,67 @@ corner before placement.
    * - test
      - result
    * - ``efficiency``
-     - 91.87 % of the DATA flit payload
+     - 93.81 % of the DATA flit payload
    * - ``latency``
-     - worst 75 cycles, mean 45.6
+     - worst 77 cycles, mean 47.8
    * - ``rate_quad``
-     - every channel above its 1,433 bytes per 256 cycles
+     - every channel at 1,556 bytes per 256 cycles or more (1,433 needed)
 
 Known limits
 ------------
 
 The unit is above its share of the cell budget. Most of it is the assembly
 buffer: 168 bytes (1,344 flops) with a five-source write select per bit, four
-8-byte rotators and a six-source beat read. The ASAP7 library has no
-multiplexer cell, so abc maps each 2:1 select to two or three cells, and it
-spreads the per-byte write selects into every bit.
+8-byte rotators and a six-source beat read. With the buffer and its beat read
+left out, the unit maps to 7,082 cells, so they account for about 11,400.
+The ASAP7 library has no multiplexer cell, so abc maps each 2:1 select to two
+or three cells, and it spreads the per-byte write selects into every bit.
+
+The flow's abc script maps every cone for depth, so a select that is decoded
+once is rebuilt inside each data bit it feeds. A bare byte store whose selects
+are primary inputs maps to two AND-OR cells per bit (5,496 cells with its
+1,344 flops and 168 clock gates), and to 9,344 when each byte select is the
+AND of a slot hit and a byte mask. No arrangement tried so far turns this
+into a smaller unit, because the decode then costs more outside the store
+than it saved inside. The arrangements below were mapped with
+``make cells MAP=asap7`` on the whole unit, and each was dropped.
+
+.. list-table::
+   :header-rows: 1
+
+   * - assembly buffer arrangement
+     - cells
+     - flops
+   * - as described above
+     - 18,508
+     - 2,004
+   * - one masked bus per lane and slot class, selected by the slot hit
+     - 19,121
+     - 2,004
+   * - returned words rotated and registered, slot decode after the register
+     - 21,445
+     - 2,320
+   * - returned words and all their byte selects registered
+     - 21,743
+     - 2,944
+   * - half-flits cleared after their beat is read, beat read without masks
+     - 19,905
+     - 2,004
+   * - as above, with a buffer free one cycle after its flit starts
+     - 19,895
+     - 2,007
+   * - byte store kept as a netlist module of its own
+     - 19,151
+     - 2,004
+
+The registered arrangements also add a cycle from grant to beat 0. The last
+row was mapped with the hierarchy kept (5,167 cells in the store), which
+``make cells`` and ``make synth`` do not do for this unit.
+
+The credit field keeps the low three bits of every count, because the unit
+testbench moves a count by up to seven in a cycle. ``bl_rxbuf`` and
+``bl_tunnel`` move a count by at most three, so two bits would do (34 flops
+fewer) if the limit on the input were narrowed to match.
 
 Because a flit buffer is free again in the cycle its flit starts,
 ``o_grant_ready`` and ``o_rd_push`` depend combinationally on the slot choice
