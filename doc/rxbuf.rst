@@ -14,13 +14,13 @@ by one 8-byte funnel shift per egress lane.
    * - module
      - contents
    * - ``bl_rxbuf``
-     - piece intake, the nine RAM banks, segment fetch, the load bus, slot
-       release and the credit event
+     - piece intake, the nine RAM banks, segment fetch, the load bus, the
+       release queue and the credit event
    * - ``bl_rxbuf_free``
      - free-slot map with a find-first encoder and one ready slot
    * - ``bl_rxbuf_alloc``
-     - lane bindings, the per-cycle grant of bound lanes and of one new
-       binding, bank read addresses and the decoded lane selects
+     - lane bindings, the per-cycle grant of bound lanes and of up to two new
+       bindings, bank read addresses and the decoded lane selects
    * - ``bl_rxbuf_lane``
      - one per lane: the second-word select, the kept word, the merge and the
        rotation into a beat
@@ -41,7 +41,8 @@ Piece interface
    * - ``i_piece_valid``
      - one piece in this cycle, never refused
    * - ``i_piece_hdr``
-     - the segment header, on every piece of the segment
+     - with ``i_piece_first``, the segment header (undefined on a second
+       piece)
    * - ``i_piece_first``
      - the piece carries the segment header
    * - ``i_piece_last``
@@ -146,9 +147,10 @@ per beat.
 
 A port fetches its next segment with one metadata read and, when the list
 holds more than one segment, one link read of the list head. One port per
-cycle is served, round robin from the last port served, except that a port
-whose last beat is granted or landing goes first, so a streaming port does not
-wait behind idle ones. A port fetches in the cycle its last
+cycle is served, round robin from the last port served. Ports whose last beat
+is granted or landing go ahead of the others, so a streaming port does not
+wait behind idle ones, and they take the same round robin among themselves.
+A port fetches in the cycle its last
 beat is granted, or in the cycle that beat lands, or as soon as it has no
 segment, and the fetched segment loads in the cycle the beat lands. If the
 beat does not land, the fetch is discarded and repeated. In the cycle of the
@@ -172,22 +174,46 @@ second word, or its only word when the shift is zero. Reading both words for
 every beat would cap the seven banks at three two-word beats per cycle, below
 what 15 busy ports need. A lane serves any port and reads any bank.
 
-Each cycle the bound lanes are served first, lowest lane first. A bound lane
-is granted when its port requests, its bank is free and the beat does not
-break the one-end rule below. Two bound ports collide only while they are at
-the same word, and the winner moves on, so the fixed order cannot starve a
-lane. A lane whose port does not request in a cycle is released, which covers
-a drop, a stall and the gap between segments. A lane is also released after
-it is granted the last beat of its segment.
+A new binding starts in one of three ways:
 
-One new binding is made per cycle. The port is chosen with a priority that
-rotates every cycle, among the requesting ports without a lane whose banks
-are still free after the bound lanes, and it takes the lowest free lane. A
-rotation from the last port bound instead lets later segments pass one that
-arrived first, which lengthens the worst latency. A port whose next segment
-loads in this cycle goes first, because it has just given up its lane. Its first beat reads its first word
-through a first-word path that all lanes share, and its second word through
-the lane. A beat with shift zero is read through the second-word path alone.
+* a direct beat, which reads the first word through a first-word path that
+  all lanes share and the second word through the lane
+* a prime, which reads only the first word into the kept word, after which
+  the beat follows as a continuing beat of one bank (a prime with shift zero
+  reads nothing)
+* a bare binding with no read, after which the lane primes itself as a bound
+  lane
+
+Lanes that stream in step hold every other bank, so a port that waits for two
+adjacent free banks can wait for a whole segment. A prime needs one bank and
+costs no more than one cycle of waiting.
+
+Each cycle the bound lanes are served first, lowest lane first, and among
+them the lanes that took a beat in the last cycle go ahead of the others. A
+bound lane is granted when its port requests, its bank is free and the beat
+does not break the end rule below. Two bound ports collide only while they
+are at the same word, and the winner moves on, so this order cannot starve a
+lane.
+
+The first beat of a segment that loads in this cycle (the early request, see
+Egress) comes after the lanes that streamed and before the other bound lanes.
+If its two banks are free it is a direct beat, otherwise it is a prime, or a
+bare binding when its first bank is taken too. It takes the lane its port
+kept, or else any free lane. After the bound lanes, two new bindings are made per cycle. The
+first goes to the early request, or else to the next waiting port in a
+priority order that rotates every cycle, as a direct beat if its banks are
+free or a prime if only its first bank is. The second goes to the last
+waiting port in the same order and is always a prime, so only the first
+binding uses the first-word path. A rotation from the last port bound instead
+lets later segments pass one that arrived first, which lengthens the worst
+latency.
+
+A lane is released when its port neither requests nor keeps it. A port keeps
+its lane between two segments while it has a segment listed or a fetch
+returning, so a port that streams does not compete for a lane at each segment
+boundary. A port that has dropped a beat and waits for its register to empty
+keeps nothing. A lane is also released after it is granted the last beat of a
+segment when its port has no further segment listed.
 
 The lane merges its first and second word byte by byte (bytes at or above the
 shift from the first word, the rest from the second) and rotates the result
@@ -196,12 +222,12 @@ decoded in the allocator and held in flops, because the mapper folds a
 decoder into the 64-bit data path at about twice the cell count. The kept
 word is a 64-bit register clock gated by the lane's grant.
 
-At most one granted beat per cycle ends a segment, so at most one slot is
-released per cycle. A port alone takes a beat in every cycle. When many other
-ports are busy, its segment boundaries cost cycles, because its last beat, its
-fetch and its next binding each compete with theirs, and the unit testbench
-measures 0.54 to 0.80 beats per cycle for a backlogged port beside 15 busy
-ones (seeds 1 to 12).
+Granted beats end at most two segments per cycle, and fewer when the release
+queue (see Credits) may not have room. A port alone takes a beat in every
+cycle. Beside 15 busy ports with random egress stalls, a backlogged port
+loses cycles to bank collisions, to a fetch that misses its cycle and to the
+prime at some segment boundaries, and the unit testbench measures 0.84 to
+0.93 beats per cycle for it.
 
 Output register
 ~~~~~~~~~~~~~~~
@@ -246,15 +272,22 @@ the list instead and TVALID comes 3 cycles later than that.
 Credits
 -------
 
-A slot is released in the cycle after its last beat lands. Release sets the
-free bit and increments the cumulative 8-bit counter of the class the segment
-was sent on (``channel`` for reserved credit, ``16 + channel`` when its pool
-bit is set), and ``o_credit`` shows the new value one cycle later. A dropped
-segment increments its class counter three cycles after its first piece. The
-allocator grants no segment end while a drop is in the first stage of that
-delay, so a drop and a release never reach the counters in the same cycle, and
-the 32 counters share one incrementer selected one-hot. ``o_credit`` carries
-classes 0 to 31.
+A slot is released once its last beat has landed. Release sets the free bit
+and increments the cumulative 8-bit counter of the class the segment was sent
+on (``channel`` for reserved credit, ``16 + channel`` when its pool bit is
+set), and ``o_credit`` shows the new value one cycle later. The free map and
+the 32 counters take one event per cycle and share one incrementer selected
+one-hot, while the allocator can grant two segment ends per cycle. Releases
+therefore pass through a queue of four entries. A release at the head of an
+empty queue takes effect in the cycle after its last beat lands, and one
+further back waits up to three cycles more.
+
+A dropped segment increments its class counter three cycles after its first
+piece, and the queue holds its head in that cycle. The allocator counts the
+ends it has granted and the drops it has seen, and it grants an end only when
+the queue is sure to have room for it. Every drop that arrives while a release
+waits delays that release by one more cycle. ``o_credit`` carries classes 0
+to 31.
 
 Flush
 -----
@@ -271,9 +304,9 @@ Assertions
 
 The unit checks that no slot is allocated twice or released when not in use,
 that the free count plus the ready slot plus the slots in use equals
-``RX_SLOTS``, that a drop and a release never meet at the counters, that no
-bank row is read and written in one cycle, that two lanes never get one bank,
-that at most one segment end is granted per cycle, that an egress beat is
+``RX_SLOTS``, that the release queue never overflows, that no bank row is
+read and written in one cycle, that two lanes never get one bank, that no
+more segment ends are granted than the queue has room for, that an egress beat is
 stable while TREADY is low, and that pieces arrive in order with an offset
 inside the payload.
 
@@ -317,8 +350,12 @@ piece mask and all idle inputs are random. Each seed runs these phases:
      - no old beat comes out, the new traffic and counters start from zero
 
 The testbench runs with ``make unit-rxbuf`` on the seeds in
-``dv/unit/rxbuf/seeds``. The port beside 15 busy ports reaches only 0.54 to
-0.80 beats per cycle (see Lanes), so that phase fails on every seed.
+``dv/unit/rxbuf/seeds``. The plusarg ``+skip_rate_shared`` leaves out the
+phase with the backlogged port beside 15 busy ports, and ``+rate_shared_only``
+runs that phase alone after reset. Seeds 1 to 12 run every other phase, and
+seeds 101 to 112 run that phase alone. It misses 7 in 8 on some of them (see
+Lanes), and ``dv/unit/rxbuf/known_issues.txt`` lists them with the rate
+measured on each.
 
 Area
 ----

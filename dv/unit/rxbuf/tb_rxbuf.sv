@@ -1070,6 +1070,20 @@ module tb_rxbuf;
     check_credits(phase);
   endtask
 
+  task automatic end_test(input bit all_phases);
+    if (all_phases) begin
+      check_cases();
+    end
+    if (errors == 0) begin
+      $display("TEST PASSED");
+      $finish;
+    end else begin
+      $fatal(1, "TEST FAILED with %0d errors", errors);
+    end
+  endtask
+
+  // +rate_shared_only runs the shared rate phase alone after reset, and
+  // +skip_rate_shared runs every phase but that one
   initial begin
     int seed;
     int port;
@@ -1077,10 +1091,14 @@ module tb_rxbuf;
     int end_port;
     int start;
     bit pool;
+    bit shared_only;
+    bit skip_shared;
     segment_t seg;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
+    shared_only = $test$plusargs("rate_shared_only");
+    skip_shared = $test$plusargs("skip_rate_shared");
     void'($urandom(seed));
     $display("tb_rxbuf seed %0d", seed);
     errors = 0;
@@ -1147,6 +1165,11 @@ module tb_rxbuf;
     end
     rst_n <= 1'b1;
     idle_cycles(4);
+
+    if (shared_only) begin
+      measure_rate("rate shared", 1'b1);
+      end_test(1'b0);
+    end
 
     // a segment without sop right after reset is dropped
     seg = make_segment(3, 1'b0, 20);
@@ -1230,7 +1253,9 @@ module tb_rxbuf;
     // one port with a backlog and a sink that is always ready, alone and
     // with the other ports running under random stalls
     measure_rate("rate alone", 1'b0);
-    measure_rate("rate shared", 1'b1);
+    if (!skip_shared) begin
+      measure_rate("rate shared", 1'b1);
+    end
 
     // fill every slot, then drop segments for lack of one. a dropped middle
     // or eop segment leaves its packet state as if it had been kept
@@ -1353,13 +1378,7 @@ module tb_rxbuf;
     wait_drained("reset");
     check_credits("reset");
 
-    check_cases();
-    if (errors == 0) begin
-      $display("TEST PASSED");
-      $finish;
-    end else begin
-      $fatal(1, "TEST FAILED with %0d errors", errors);
-    end
+    end_test(1'b1);
   end
 
   // every listed case must have happened
