@@ -73,9 +73,8 @@ every cycle in mid-word, while only TVALID and the registered ``TREADY`` reach
 the arbiters from the input port. A port also asks early, from registers, in
 the cycles in which the hold close of its open segment is due.
 
-The arbiters choose among early requests from registered information only, so
-TVALID of one port never reaches the grant of another. An early request that
-is not chosen is not granted, and its word is then written as a waiting word.
+An early request that is not granted leaves its word to be written as a
+waiting word.
 
 ``bl_segbuf`` answers in the same cycle. The slot that holds a port's word for
 bank ``b`` is always slot ``(b - c) mod 2``, so the bank select in
@@ -234,11 +233,9 @@ TVALID and registers only. The bank select in ``bl_segbuf`` starts at the
 registered grant.
 
 The path from TVALID of one port through the arbiters to the ``TREADY``
-register of another port is the tightest of the design. A synthesis of the
-previous version passed it by 67 ps at the slow corner before placement, and
-a later synthesis of the same ingress RTL failed it by 186 ps, so the early
-requests of other ports must not reach a port's grant through the arbiters.
-``make synth`` has not been run on this version.
+register of another port is the tightest of the design, because early
+requests of several ports compete in one bank's round-robin order. It is
+reported by ``make synth`` (``synthesis.rst``).
 
 Area
 ----

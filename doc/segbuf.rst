@@ -14,10 +14,10 @@ microarchitecture page.
    * - module
      - contents
    * - ``bl_segbuf``
-     - the four banks, the bank write selects, the shared write rotation, one
-       descriptor queue per channel, the read-write hazard assertions
+     - the four banks, the bank write selects, one descriptor queue per
+       channel, the read-write hazard assertions
    * - ``bl_segbuf_wr_arb``
-     - the write arbiter of one bank
+     - the round-robin write arbiter of one bank
    * - ``bl_segbuf_rd_alloc``
      - read window of four entries, bank allocation, region heads, read tags
    * - ``bl_segbuf_desc_queue``
@@ -69,51 +69,29 @@ Bank writes
 
 Each ingress port asks for at most one bank at a time, for the next word of
 its region. A port with a waiting word holds ``wr_early`` low and ``wr_req``
-high, both from its registers. A port with no waiting word holds ``wr_early``
-high, and it raises ``wr_req`` when it asks early for the bank of its open
-word, which may depend on its TVALID in the same cycle.
-
-Each bank has its own arbiter, and the four arbiters share one rotation. The
-rotation is port 0 after reset and moves on by one port every cycle, and the
-rotation order starts at that port and wraps from port 15 to port 0. In every
-cycle each bank picks the first port in rotation order from the highest class
-below that has a member, using registered inputs only.
-
-.. list-table:: Write request classes of port ``c`` at bank ``b``, highest first
-   :header-rows: 1
-
-   * - class
-     - condition
-   * - urgent waiting word
-     - ``wr_early[c]`` low, ``wr_bank[c]`` names ``b``, ``wr_urgent[c]`` high
-   * - waiting word
-     - ``wr_early[c]`` low, ``wr_bank[c]`` names ``b``
-   * - early candidate
-     - ``wr_early[c]`` high, ``wr_bank[c]`` names ``b``, ``wr_req[c]`` high in
-       the previous cycle
-
-The picked port is granted when its ``wr_req`` is high. The grant is
-combinational and goes back to the port in the same cycle. Because the pick
-sees no TVALID, a port's grant depends on its own TVALID through one gate and
-never on that of another port. An early request that is not its bank's
-candidate is not granted, and the port writes its word later as a waiting
-word. A port that takes a beat every cycle asks in every cycle, so it stays a
-candidate.
+high. A port with no waiting word holds ``wr_early`` high, and it raises
+``wr_req`` when it asks early for the bank of its open word, which depends on
+its TVALID in the same cycle. Each bank has its own arbiter over the 16 ports.
+The arbiter serves urgent requests first, then waiting words, then early
+requests, and within a class the first port after the last one it granted.
+After reset the order starts at port 0. The grant is combinational and goes
+back to the port in the same cycle.
 
 In the cycle after the grant the bank writes the word, unless the granted
 port leaves ``wr_commit`` low because its early request found no word. The
-granted ports of each bank are registered one-hot, and the bank's data and
-last byte index are selected from the ports' buffers by an AND-OR over that
-one-hot value. Word ``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and
+granted ports of each bank are registered one-hot, and the bank's data is
+selected from the ports' buffers by an AND-OR over that one-hot value. Every
+word is written whole, because the transmitter masks each word it reads by
+the segment length. Word ``k`` of channel ``c`` lies in bank ``(k + c) mod 4`` and
 in slot ``k mod 2`` of the port's buffer, so bank ``b`` only ever reads slot
 ``(b - c) mod 2`` of port ``c`` and needs no further selection. The row,
 ``c * 8 + k / 4``, is formed from the grant and the requested word and
 registered beside it.
 
 A port whose waiting word is urgent waits fewer than 16 cycles, because an
-urgent request stays up until it is granted and the rotation reaches its port
-within 16 cycles. A waiting word that is not urgent can wait longer while
-other ports are urgent. Ingress raises urgency for every word that blocks a
+urgent request stays up until it is granted and the urgent requests are
+served in round-robin order. A waiting word that is not urgent can wait longer
+while other ports are urgent. Ingress raises urgency for every word that blocks a
 beat or ends a closed segment, so a waiting word becomes urgent by the
 hold-timer close of its segment at the latest.
 
@@ -182,9 +160,9 @@ Assertions
    * - module
      - assertion
    * - ``bl_segbuf_wr_arb``
-     - at most one grant, a request with every waiting word, some grant
-       whenever a word waits, an urgent request kept until its grant, and an
-       urgent request granted within 16 cycles
+     - at most one grant, a grant only for a request, some grant whenever a
+       port requests, an urgent request kept until its grant, and an urgent
+       request granted within 16 cycles
    * - ``bl_segbuf_rd_alloc``
      - push only when ready, length 1 to 56, channel in range, no bank twice,
        banks only of the next words up to the last, taken in word order
@@ -216,9 +194,9 @@ lockstep, with equal tails on all 16 channels. A reset is applied in the
 middle of traffic and the run continues. Its checks are written from the
 rules on this page, not from the RTL:
 
-* every grant equal to that of a model of the request classes and the shared
-  rotation above, no two ports granted one bank, and every urgent request
-  granted within 16 cycles
+* every grant equal to that of a round-robin model of each bank with the
+  request classes above, no two ports granted one bank, and every urgent
+  request granted within 16 cycles
 * ``desc_valid`` equal to the model's count of done and unpopped segments in
   every cycle
 * every descriptor with its length, flags and start word, in order

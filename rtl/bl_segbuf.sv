@@ -50,7 +50,6 @@ module bl_segbuf #(
   localparam int unsigned WORD_BITS = 64;
   localparam int unsigned WORD_BYTES = WORD_BITS / 8;
   localparam int unsigned BYTE_WIDTH = $clog2(WORD_BYTES);
-  localparam int unsigned PORT_WIDTH = $clog2(NUM_CHANNELS);
 
   logic [SEGBUF_BANKS-1:0]                   bank_rd_en;
   logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] bank_rd_addr;
@@ -64,46 +63,11 @@ module bl_segbuf #(
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] select_r;
   logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] addr_nxt;
 
-  // a port with wr_early low has a waiting word and asks from registers. An
-  // early request can win only as its bank's candidate, chosen from the ports
-  // that asked in the previous cycle, so no TVALID reaches another port's grant.
-  logic [NUM_CHANNELS-1:0]                   requested_r;
-  logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_waiting;
-  logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_candidate;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      requested_r <= '0;
-    end else begin
-      requested_r <= i_wr_req;
-    end
-  end
-
   always_comb begin
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        bank_req[b][c]       = i_wr_req[c] && i_wr_bank[c][b];
-        bank_waiting[b][c]   = !i_wr_early[c] && i_wr_bank[c][b];
-        bank_candidate[b][c] = i_wr_early[c] && requested_r[c] && i_wr_bank[c][b];
+        bank_req[b][c] = i_wr_req[c] && i_wr_bank[c][b];
       end
-    end
-  end
-
-  // one rotation for all banks, one port further every cycle
-  logic [  PORT_WIDTH-1:0] rotation_r;
-  logic [NUM_CHANNELS-1:0] first;
-
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      rotation_r <= '0;
-    end else begin
-      rotation_r <= rotation_r + 1'b1;
-    end
-  end
-
-  always_comb begin
-    for (int c = 0; c < NUM_CHANNELS; c++) begin
-      first[c] = PORT_WIDTH'(c) >= rotation_r;
     end
   end
 
@@ -111,14 +75,12 @@ module bl_segbuf #(
     bl_segbuf_wr_arb #(
       .PORTS(NUM_CHANNELS)
     ) u_arb (
-      .i_clk      (i_clk),
-      .i_rst_n    (i_rst_n),
-      .i_req      (bank_req[b]),
-      .i_waiting  (bank_waiting[b]),
-      .i_urgent   (i_wr_urgent),
-      .i_candidate(bank_candidate[b]),
-      .i_first    (first),
-      .o_grant    (bank_grant[b])
+      .i_clk   (i_clk),
+      .i_rst_n (i_rst_n),
+      .i_req   (bank_req[b]),
+      .i_urgent(i_wr_urgent),
+      .i_early (i_wr_early),
+      .o_grant (bank_grant[b])
     );
   end
 

@@ -4,39 +4,37 @@ module bl_segbuf_wr_arb #(
   input  logic             i_clk,
   input  logic             i_rst_n,
   input  logic [PORTS-1:0] i_req,
-  input  logic [PORTS-1:0] i_waiting,
   input  logic [PORTS-1:0] i_urgent,
-  input  logic [PORTS-1:0] i_candidate,
-  input  logic [PORTS-1:0] i_first,
+  input  logic [PORTS-1:0] i_early,
   output logic [PORTS-1:0] o_grant
 );
 
-  // urgent waiting words, then waiting words, then early candidates
+  // urgent requests first, early requests last, and within a class the ports
+  // after the last grant first
+  logic [PORTS-1:0] after_r;
   logic [PORTS-1:0] urgent;
-  logic [PORTS-1:0] pool;
+  logic [PORTS-1:0] plain;
+  logic [PORTS-1:0] candidates;
   logic [PORTS-1:0] upper;
-  logic [PORTS-1:0] pick;
+  logic [PORTS-1:0] upper_first;
+  logic [PORTS-1:0] lower_first;
 
-  assign urgent = i_waiting & i_urgent;
-  assign pool   = (urgent != '0) ? urgent : (i_waiting != '0) ? i_waiting : i_candidate;
-  assign upper  = pool & i_first;
+  assign urgent      = i_req & i_urgent;
+  assign plain       = i_req & ~i_early;
+  assign candidates  = (urgent != '0) ? urgent : (plain != '0) ? plain : i_req;
+  assign upper       = candidates & after_r;
+  assign upper_first = upper & (~upper + 1'b1);
+  assign lower_first = candidates & (~candidates + 1'b1);
+  assign o_grant     = (upper != '0) ? upper_first : lower_first;
 
-  // first member from the rotation on, else the first from port 0
-  always_comb begin
-    logic upper_before;
-    logic pool_before;
-
-    upper_before = 1'b0;
-    pool_before  = 1'b0;
-    for (int p = 0; p < PORTS; p++) begin
-      pick[p]      = pool[p] && (i_first[p] ? !upper_before : upper == '0 && !pool_before);
-      upper_before = upper_before || upper[p];
-      pool_before  = pool_before || pool[p];
+  // ports strictly above the granted one
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      after_r <= '0;
+    end else if (o_grant != '0) begin
+      after_r <= ~((o_grant << 1) - 1'b1) & ~o_grant;
     end
   end
-
-  // only the port's own request follows the pick
-  assign o_grant = pick & i_req;
 
 `ifndef SYNTHESIS
   logic [PORTS-1:0][$clog2(PORTS+1)-1:0] wait_r;
@@ -55,13 +53,13 @@ module bl_segbuf_wr_arb #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(o_grant))
   else $error("wr_arb: several grants %b", o_grant);
 
-  a_waiting_req :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_waiting & ~i_req) == '0)
-  else $error("wr_arb: waiting word without a request");
+  a_grant_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
+  else $error("wr_arb: grant without a request");
 
-  a_waiting_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_waiting != '0 |-> o_grant != '0)
-  else $error("wr_arb: waiting words left idle");
+  a_work_conserving :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req != '0 |-> o_grant != '0)
+  else $error("wr_arb: requests left idle");
 
   for (genvar p = 0; p < PORTS; p++) begin : g_port_checks
     // an urgent request stays urgent until it is granted

@@ -139,8 +139,7 @@ module tb_segbuf_alloc;
   int              urgent_wait       [CHANNELS];
   exp_open_t       undone            [CHANNELS] [           $];
   int              ready_model       [CHANNELS];
-  int              arb_rotation;
-  bit              req_prev          [CHANNELS];
+  int              arb_last          [   BANKS];
 
   // scheduler and transmitter models
   exp_desc_t       desc_exp          [CHANNELS] [           $];
@@ -241,9 +240,8 @@ module tb_segbuf_alloc;
       desc_exp[c].delete();
       read_exp[c].delete();
     end
-    arb_rotation = 0;
-    for (int c = 0; c < CHANNELS; c++) begin
-      req_prev[c] = 1'b0;
+    for (int b = 0; b < BANKS; b++) begin
+      arb_last[b] = BANKS * CHANNELS - 1;
     end
     tx_queue.delete();
     sync_phase = 1'b1;
@@ -590,7 +588,7 @@ module tb_segbuf_alloc;
           (request_wait[c] != 0 && wr_urgent[c]);
       end
       // a port with no word ready may ask early for the bank of its next word
-      wr_early[c] = !wr_req[c];
+      wr_early[c] = 1'b0;
       if (!wr_req[c] && !granted[c] && $urandom_range(0, 3) == 0) begin
         wr_req[c]    = 1'b1;
         wr_early[c]  = 1'b1;
@@ -601,38 +599,34 @@ module tb_segbuf_alloc;
     end
   endtask
 
-  // grants checked against a model of the bank arbiters with one shared
-  // rotation: urgent waiting words, then waiting words, then the early
-  // candidate (asked in the previous cycle), granted only with a request
+  // grants checked against a round-robin model of each bank
   task automatic check_grants();
     int granted_count;
     int expected[BANKS];
 
-    arb_rotation = (arb_rotation + 1) % CHANNELS;
     for (int b = 0; b < BANKS; b++) begin
       bit any_urgent;
-      bit any_waiting;
+      bit any_plain;
 
-      any_urgent  = 1'b0;
-      any_waiting = 1'b0;
+      any_urgent = 1'b0;
+      any_plain  = 1'b0;
       for (int c = 0; c < CHANNELS; c++) begin
-        any_urgent |= !wr_early[c] && wr_bank[c][b] && wr_urgent[c];
-        any_waiting |= !wr_early[c] && wr_bank[c][b];
+        any_urgent |= wr_req[c] && wr_bank[c][b] && wr_urgent[c];
+        any_plain |= wr_req[c] && wr_bank[c][b] && !wr_early[c];
       end
       expected[b] = -1;
-      for (int k = 0; k < CHANNELS; k++) begin
+      for (int k = 1; k <= CHANNELS; k++) begin
         int c;
 
-        c = (arb_rotation + k) % CHANNELS;
-        if (wr_bank[c][b] && (any_urgent ? !wr_early[c] && wr_urgent[c]
-            : any_waiting ? !wr_early[c] : wr_early[c] && req_prev[c])) begin
-          expected[b] = wr_req[c] ? c : -1;
+        c = (arb_last[b] + k) % CHANNELS;
+        if (wr_req[c] && wr_bank[c][b] && (any_urgent ? wr_urgent[c] : !any_plain || !wr_early[c])) begin
+          expected[b] = c;
           break;
         end
       end
-    end
-    for (int c = 0; c < CHANNELS; c++) begin
-      req_prev[c] = wr_req[c];
+      if (expected[b] >= 0) begin
+        arb_last[b] = expected[b];
+      end
     end
 
     granted_count = 0;
