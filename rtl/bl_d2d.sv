@@ -175,6 +175,7 @@ module bl_d2d #(
   logic [SEG_LEN_WIDTH-1:0] tun_req_len;
   logic [TUNNEL_SEG_WIDTH-1:0] tun_req_data;
   logic tun_req_pop;
+  logic tun_req_held;
   logic tun_rsp_valid;
   logic [SEG_LEN_WIDTH-1:0] tun_rsp_len;
   logic [TUNNEL_SEG_WIDTH-1:0] tun_rsp_data;
@@ -247,9 +248,10 @@ module bl_d2d #(
   logic rate_wr;
   logic [$clog2(MAX_CHANNELS)-1:0] rate_wr_channel;
   logic [RATE_WIDTH-1:0] rate_wr_value;
+  logic [1:0] rate_wr_strb;
   logic rate_wr_done;
   logic rate_wr_ok;
-  logic [NUM_CHANNELS-1:0][RATE_WIDTH-1:0] rate;
+  logic [RATE_WIDTH-1:0] rate_old;
   logic [RATE_SUM_WIDTH-1:0] rate_sum;
   events_t events;
   logic crc_error;
@@ -395,6 +397,7 @@ module bl_d2d #(
     .i_tun_req_len     (tun_req_len),
     .i_tun_req_data    (tun_req_data),
     .o_tun_req_pop     (tun_req_pop),
+    .o_tun_req_held    (tun_req_held),
     .i_tun_rsp_valid   (tun_rsp_valid),
     .i_tun_rsp_len     (tun_rsp_len),
     .i_tun_rsp_data    (tun_rsp_data),
@@ -413,9 +416,10 @@ module bl_d2d #(
     .i_rate_wr         (rate_wr),
     .i_rate_wr_channel (rate_wr_channel),
     .i_rate_wr_value   (rate_wr_value),
+    .i_rate_wr_strb    (rate_wr_strb),
     .o_rate_wr_done    (rate_wr_done),
     .o_rate_wr_ok      (rate_wr_ok),
-    .o_rate            (rate),
+    .o_rate_old        (rate_old),
     .o_rate_sum        (rate_sum),
     .o_busy            (sched_busy)
   );
@@ -645,6 +649,7 @@ module bl_d2d #(
     .o_tun_req_len      (tun_req_len),
     .o_tun_req_data     (tun_req_data),
     .i_tun_req_pop      (tun_req_pop),
+    .i_tun_req_held     (tun_req_held),
     .o_tun_rsp_valid    (tun_rsp_valid),
     .o_tun_rsp_len      (tun_rsp_len),
     .o_tun_rsp_data     (tun_rsp_data),
@@ -666,15 +671,17 @@ module bl_d2d #(
     .i_time_valid       (time_rx_valid),
     .i_time_rx_msg      (time_rx_msg),
     .i_time_capture     (time_capture),
+    .i_init_valid       (rx_init_valid),
     .o_cfg              (cfg),
     .o_retrain_req      (retrain_req),
     .o_restart_req      (restart_req),
     .o_rate_wr          (rate_wr),
     .o_rate_wr_channel  (rate_wr_channel),
     .o_rate_wr_value    (rate_wr_value),
+    .o_rate_wr_strb     (rate_wr_strb),
     .i_rate_wr_done     (rate_wr_done),
     .i_rate_wr_ok       (rate_wr_ok),
-    .i_rate             (rate),
+    .i_rate_old         (rate_old),
     .i_rate_sum         (rate_sum),
     .i_link_state       (link_state),
     .i_link_active      (link_active),

@@ -15,6 +15,7 @@ module bl_sched #(
   input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_req_len,
   input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_req_data,
   output logic                                o_tun_req_pop,
+  output logic                                o_tun_req_held,
   input  logic                                i_tun_rsp_valid,
   input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_rsp_len,
   input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_rsp_data,
@@ -36,9 +37,10 @@ module bl_sched #(
   input  logic                                                            i_rate_wr,
   input  logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                         i_rate_wr_channel,
   input  logic [          bl_pkg::RATE_WIDTH-1:0]                         i_rate_wr_value,
+  input  logic [                             1:0]                         i_rate_wr_strb,
   output logic                                                            o_rate_wr_done,
   output logic                                                            o_rate_wr_ok,
-  output logic [                NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] o_rate,
+  output logic [          bl_pkg::RATE_WIDTH-1:0]                         o_rate_old,
   output logic [      bl_pkg::RATE_SUM_WIDTH-1:0]                         o_rate_sum,
 
   output logic o_busy
@@ -48,8 +50,6 @@ module bl_sched #(
 
   localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
   localparam int unsigned WORD_WIDTH = $clog2(SEGBUF_REGION_WORDS);
-  localparam int unsigned HELD_BYTES = TUNNEL_REQ_LEN;
-  localparam int unsigned HELD_WIDTH = HELD_BYTES * 8;
   localparam int unsigned SHARED_WIDTH = TUNNEL_RSP_LEN * 8;
 
   typedef struct packed {
@@ -122,6 +122,8 @@ module bl_sched #(
   logic tunnel_open;
   logic tun_req_go;
   logic tun_rsp_go;
+  logic tun_req_pick;
+  logic tun_rsp_pick;
   logic prefer_req_r;
   pick_e pick_choice;
   pick_e pick_kind;
@@ -159,8 +161,6 @@ module bl_sched #(
   logic keep0;
   logic keep1;
   logic take;
-  logic [HELD_WIDTH-1:0] tunnel_data_r;
-  logic tunnel_data_clk;
   logic busy_r;
 
   bl_sched_rate #(
@@ -171,9 +171,10 @@ module bl_sched #(
     .i_rate_wr        (i_rate_wr),
     .i_rate_wr_channel(i_rate_wr_channel),
     .i_rate_wr_value  (i_rate_wr_value),
+    .i_rate_wr_strb   (i_rate_wr_strb),
     .o_rate_wr_done   (o_rate_wr_done),
     .o_rate_wr_ok     (o_rate_wr_ok),
-    .o_rate           (o_rate),
+    .o_rate_old       (o_rate_old),
     .o_rate_sum       (o_rate_sum),
     .o_rated          (rated),
     .o_write_wait     (write_wait),
@@ -225,8 +226,8 @@ module bl_sched #(
     .i_peer_credit (i_peer_credit),
     .i_peer_limits (i_peer_limits),
     .i_pool_pick   (use_pool),
-    .i_tun_req_pick(o_tun_req_pop),
-    .i_tun_rsp_pick(o_tun_rsp_pop),
+    .i_tun_req_pick(tun_req_pick),
+    .i_tun_rsp_pick(tun_rsp_pick),
     .o_pool_ok     (pool_ok),
     .o_tun_req_ok  (tun_req_ok),
     .o_tun_rsp_ok  (tun_rsp_ok)
@@ -335,8 +336,8 @@ module bl_sched #(
   assign use_pool = credited_pick && |(chosen_onehot & ~reserved_ok);
 
   assign o_desc_pop = chosen_onehot;
-  assign o_tun_req_pop = pick_kind == PICK_TUNNEL_REQ;
-  assign o_tun_rsp_pop = pick_kind == PICK_TUNNEL_RSP;
+  assign tun_req_pick = pick_kind == PICK_TUNNEL_REQ;
+  assign tun_rsp_pick = pick_kind == PICK_TUNNEL_RSP;
 
   always_comb begin
     pick_entry = '0;
@@ -493,26 +494,25 @@ module bl_sched #(
     entry1_r.pool = pool1_r;
   end
 
-  // only the bytes a tunnel segment can hold are kept
-  bl_clock_gate u_tunnel_data_gate (
-    .i_clk    (i_clk),
-    .i_en     (o_tun_req_pop || o_tun_rsp_pop),
-    .i_test_en(1'b0),
-    .o_gclk   (tunnel_data_clk)
-  );
-
-  // the transmitter writes only a segment's own length, so the bytes past the
-  // longest response load from the request alone
-  always_ff @(posedge tunnel_data_clk) begin
-    tunnel_data_r[SHARED_WIDTH-1:0] <= o_tun_rsp_pop ? i_tun_rsp_data[SHARED_WIDTH-1:0]
-        : i_tun_req_data[SHARED_WIDTH-1:0];
-    tunnel_data_r[HELD_WIDTH-1:SHARED_WIDTH] <= i_tun_req_data[HELD_WIDTH-1:SHARED_WIDTH];
-  end
+  // A picked tunnel segment stays offered by bl_tunnel, unchanged, until the
+  // transmitter takes it, so its bytes pass straight through to the grant.
+  assign o_tun_req_held = (valid0_r && entry0_r.channel == CH_TUNNEL_REQ)
+      || (valid1_r && entry1_r.channel == CH_TUNNEL_REQ);
+  assign o_tun_req_pop = take && !i_flush && entry0_r.channel == CH_TUNNEL_REQ;
+  assign o_tun_rsp_pop = take && !i_flush && entry0_r.channel == CH_TUNNEL_RSP;
 
   assign o_grant_valid = valid0_r;
   assign o_grant_word = entry0_r.word;
   assign o_grant_discard = entry0_r.discard;
-  assign o_grant_data = TUNNEL_SEG_WIDTH'(tunnel_data_r);
+
+  // the transmitter writes only a segment's own length, so the bytes past the
+  // longest response come from the request alone
+  always_comb begin
+    o_grant_data = i_tun_req_data;
+    if (entry0_r.channel == CH_TUNNEL_RSP) begin
+      o_grant_data[SHARED_WIDTH-1:0] = i_tun_rsp_data[SHARED_WIDTH-1:0];
+    end
+  end
 
   always_comb begin
     o_grant_hdr = '0;
@@ -535,13 +535,12 @@ module bl_sched #(
 
   assign o_busy = busy_r;
 
-  // the upper tunnel bytes are never part of a segment
+  // the upper response bytes are never part of a segment
   logic unused_data;
-  assign unused_data = ^{i_tun_req_data[TUNNEL_SEG_WIDTH-1:HELD_WIDTH],
-                         i_tun_rsp_data[TUNNEL_SEG_WIDTH-1:SHARED_WIDTH]};
+  assign unused_data = ^i_tun_rsp_data[TUNNEL_SEG_WIDTH-1:SHARED_WIDTH];
 
-  if (TUNNEL_RSP_LEN >= TUNNEL_REQ_LEN) begin : g_held_check
-    $error("bl_sched: the tunnel data register assumes requests longer than responses");
+  if (TUNNEL_RSP_LEN >= TUNNEL_REQ_LEN) begin : g_length_check
+    $error("bl_sched: the grant data select assumes requests longer than responses");
   end
 
 `ifndef SYNTHESIS
@@ -572,8 +571,8 @@ module bl_sched #(
       if (credited_pick && !use_pool) begin
         check_reserved_r[chosen_index] <= check_reserved_r[chosen_index] + 1'b1;
       end
-      check_req_r <= check_req_r + CHECK_WIDTH'(o_tun_req_pop);
-      check_rsp_r <= check_rsp_r + CHECK_WIDTH'(o_tun_rsp_pop);
+      check_req_r <= check_req_r + CHECK_WIDTH'(tun_req_pick);
+      check_rsp_r <= check_rsp_r + CHECK_WIDTH'(tun_rsp_pick);
     end
   end
 
@@ -604,10 +603,10 @@ module bl_sched #(
   )'(i_peer_limits.pool));
   a_req_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tun_req_pop |-> check_used_req < CHECK_WIDTH'(i_peer_limits.tunnel_req_depth));
+    tun_req_pick |-> check_used_req < CHECK_WIDTH'(i_peer_limits.tunnel_req_depth));
   a_rsp_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tun_rsp_pop |-> check_used_rsp < CHECK_WIDTH'(i_peer_limits.tunnel_rsp_depth));
+    tun_rsp_pick |-> check_used_rsp < CHECK_WIDTH'(i_peer_limits.tunnel_rsp_depth));
   a_pool_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_link_active |-> check_pool_total <= $bits(
@@ -618,18 +617,22 @@ module bl_sched #(
 
   // pops and picks
   logic [NUM_CHANNELS+1:0] check_pops;
-  assign check_pops = {o_desc_pop, o_tun_req_pop, o_tun_rsp_pop};
+  assign check_pops = {o_desc_pop, tun_req_pick, tun_rsp_pick};
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_desc_pop & ~i_desc_valid) == '0);
   a_pop_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(check_pops));
+  a_req_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tun_req_pick |-> i_tun_req_valid && TUNNEL_EN && i_tun_req_len <= SEG_LEN_WIDTH'(TUNNEL_REQ_LEN));
+  a_rsp_pick :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    tun_rsp_pick |-> i_tun_rsp_valid && TUNNEL_EN && i_tun_rsp_len <= SEG_LEN_WIDTH'(TUNNEL_RSP_LEN));
   a_req_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tun_req_pop |-> i_tun_req_valid && TUNNEL_EN && i_tun_req_len <= SEG_LEN_WIDTH'(HELD_BYTES));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tun_req_pop |-> i_tun_req_valid);
   a_rsp_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tun_rsp_pop |-> i_tun_rsp_valid && TUNNEL_EN && i_tun_rsp_len <= SEG_LEN_WIDTH'(TUNNEL_RSP_LEN));
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tun_rsp_pop |-> i_tun_rsp_valid);
   a_link_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pick_kind != PICK_NONE && pick_kind != PICK_DISCARD) |-> i_link_active);
@@ -653,10 +656,19 @@ module bl_sched #(
     check_data_r  <= o_grant_data;
   end
 
+  // only the bytes of the held segment's own length are defined
+  logic [TUNNEL_SEG_WIDTH-1:0] check_data_mask;
+
+  always_comb begin
+    for (int i = 0; i < TUNNEL_SEG_WIDTH; i++) begin
+      check_data_mask[i] = 32'(i / 8) < 32'(entry0_r.length);
+    end
+  end
+
   a_grant_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     check_hold_r |-> o_grant_valid && entry0_r == check_entry_r
-      && (!entry0_r.channel[4] || o_grant_data == check_data_r));
+      && (!entry0_r.channel[4] || ((o_grant_data ^ check_data_r) & check_data_mask) == '0));
   a_pick_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_kind != PICK_NONE) |-> !valid1_r);
   a_entry_order :

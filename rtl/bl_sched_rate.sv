@@ -8,9 +8,10 @@ module bl_sched_rate #(
   input  logic                                                            i_rate_wr,
   input  logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                         i_rate_wr_channel,
   input  logic [          bl_pkg::RATE_WIDTH-1:0]                         i_rate_wr_value,
+  input  logic [                             1:0]                         i_rate_wr_strb,
   output logic                                                            o_rate_wr_done,
   output logic                                                            o_rate_wr_ok,
-  output logic [                NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] o_rate,
+  output logic [          bl_pkg::RATE_WIDTH-1:0]                         o_rate_old,
   output logic [      bl_pkg::RATE_SUM_WIDTH-1:0]                         o_rate_sum,
   output logic [                NUM_CHANNELS-1:0]                         o_rated,
 
@@ -34,8 +35,12 @@ module bl_sched_rate #(
   logic [RATE_SUM_WIDTH-1:0] sum_r;
   logic [NUM_CHANNELS-1:0][RATE_WIDTH-1:0] rate_r;
   logic [NUM_CHANNELS-1:0] rated_r;
+  logic [RATE_WIDTH-1:0] strb_mask;
+  logic [RATE_WIDTH-1:0] merged;
   logic [RATE_WIDTH-1:0] write_value;
   logic write_rated;
+  logic [RATE_WIDTH-1:0] old_r;
+  logic old_clk;
 
   // a write waits for a free read of the old rate
   always_ff @(posedge i_clk) begin
@@ -60,9 +65,19 @@ module bl_sched_rate #(
     end
   end
 
+  // Unstrobed bytes keep the old rate. A register read arrives as a write with
+  // no strobes, which stores the same value and passes the admission check.
+  always_comb begin
+    for (int i = 0; i < RATE_WIDTH; i++) begin
+      strb_mask[i] = i_rate_wr_strb[i/8];
+    end
+  end
+
+  assign merged = (i_rate_wr_value & strb_mask) | (o_read_rate & ~strb_mask);
+
   // admission check against the old sum
   assign in_range = 32'(i_rate_wr_channel) < NUM_CHANNELS;
-  assign check_sum = CHECK_WIDTH'(sum_r) - CHECK_WIDTH'(o_read_rate) + CHECK_WIDTH'(i_rate_wr_value);
+  assign check_sum = CHECK_WIDTH'(sum_r) - CHECK_WIDTH'(o_read_rate) + CHECK_WIDTH'(merged);
   assign write_ok = in_range && (check_sum <= CHECK_WIDTH'(RATE_CAP));
 
   always_ff @(posedge i_clk) begin
@@ -81,9 +96,21 @@ module bl_sched_rate #(
     end
   end
 
+  // old rate for the register read
+  bl_clock_gate u_old_gate (
+    .i_clk    (i_clk),
+    .i_en     (i_write_go),
+    .i_test_en(1'b0),
+    .o_gclk   (old_clk)
+  );
+
+  always_ff @(posedge old_clk) begin
+    old_r <= o_read_rate;
+  end
+
   // rate registers, one clock gate per channel and the reset on the shared value
-  assign write_value = i_rst_n ? i_rate_wr_value : '0;
-  assign write_rated = i_rst_n && i_rate_wr_value != '0;
+  assign write_value = i_rst_n ? merged : '0;
+  assign write_rated = i_rst_n && merged != '0;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_rate
     logic gate_clk;
@@ -109,8 +136,8 @@ module bl_sched_rate #(
     assign rated_r[c] = rated_bit_r;
   end
 
-  assign o_rate = rate_r;
   assign o_rated = rated_r;
+  assign o_rate_old = old_r;
   assign o_rate_sum = sum_r;
   assign o_rate_wr_done = done_r;
   assign o_rate_wr_ok = ok_r;
@@ -118,11 +145,13 @@ module bl_sched_rate #(
 `ifndef SYNTHESIS
   logic [$clog2(MAX_CHANNELS)-1:0] check_channel_r;
   logic [RATE_WIDTH-1:0] check_value_r;
+  logic [1:0] check_strb_r;
 
   always_ff @(posedge i_clk) begin
     if (i_rate_wr) begin
       check_channel_r <= i_rate_wr_channel;
       check_value_r   <= i_rate_wr_value;
+      check_strb_r    <= i_rate_wr_strb;
     end
   end
 
@@ -135,7 +164,8 @@ module bl_sched_rate #(
     i_write_go |-> i_read_onehot == (NUM_CHANNELS'(1) << o_write_channel));
   a_write_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    wait_r |-> i_rate_wr_channel == check_channel_r && i_rate_wr_value == check_value_r);
+    wait_r |-> i_rate_wr_channel == check_channel_r && i_rate_wr_value == check_value_r
+      && i_rate_wr_strb == check_strb_r);
   logic [RATE_SUM_WIDTH-1:0] check_total;
 
   always_comb begin

@@ -62,6 +62,7 @@ module bl_tunnel #(
     output logic                  [   bl_pkg::SEG_LEN_WIDTH-1:0] o_tun_req_len,
     output logic                  [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_tun_req_data,
     input  logic                                                 i_tun_req_pop,
+    input  logic                                                 i_tun_req_held,
     output logic                                                 o_tun_rsp_valid,
     output logic                  [   bl_pkg::SEG_LEN_WIDTH-1:0] o_tun_rsp_len,
     output logic                  [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_tun_rsp_data,
@@ -84,6 +85,7 @@ module bl_tunnel #(
     input  logic                                       i_time_valid,
     input  bl_pkg::time_msg_t                          i_time_rx_msg,
     input  logic              [bl_pkg::TIME_WIDTH-1:0] i_time_capture,
+    input  logic                                       i_init_valid,
 
     output bl_pkg::cfg_t o_cfg,
     output logic o_retrain_req,
@@ -91,9 +93,10 @@ module bl_tunnel #(
     output logic o_rate_wr,
     output logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0] o_rate_wr_channel,
     output logic [bl_pkg::RATE_WIDTH-1:0] o_rate_wr_value,
+    output logic [1:0] o_rate_wr_strb,
     input logic i_rate_wr_done,
     input logic i_rate_wr_ok,
-    input logic [NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] i_rate,
+    input logic [bl_pkg::RATE_WIDTH-1:0] i_rate_old,
     input logic [bl_pkg::RATE_SUM_WIDTH-1:0] i_rate_sum,
     input bl_pkg::link_state_e i_link_state,
     input logic i_link_active,
@@ -137,9 +140,10 @@ module bl_tunnel #(
       .o_rate_wr        (o_rate_wr),
       .o_rate_wr_channel(o_rate_wr_channel),
       .o_rate_wr_value  (o_rate_wr_value),
+      .o_rate_wr_strb   (o_rate_wr_strb),
       .i_rate_wr_done   (i_rate_wr_done),
       .i_rate_wr_ok     (i_rate_wr_ok),
-      .i_rate           (i_rate),
+      .i_rate_old       (i_rate_old),
       .i_rate_sum       (i_rate_sum),
       .i_link_state     (i_link_state),
       .i_peer_limits    (i_peer_limits),
@@ -204,6 +208,7 @@ module bl_tunnel #(
         .o_req_len       (o_tun_req_len),
         .o_req_data      (o_tun_req_data),
         .i_req_pop       (i_tun_req_pop),
+        .i_req_held      (i_tun_req_held),
         .i_rsp_valid     (rsp_in),
         .i_rsp_data      (i_tun_seg_data),
         .o_credit_rsp    (o_credit_rsp),
@@ -328,9 +333,9 @@ module bl_tunnel #(
     assign unused_tunnel = ^{i_s_axil_awaddr, i_s_axil_awprot, i_s_axil_wdata, i_s_axil_wstrb,
                              i_s_axil_araddr, i_s_axil_arprot, i_m_axil_awready, i_m_axil_wready,
                              i_m_axil_bvalid, i_m_axil_bresp, i_m_axil_arready, i_m_axil_rvalid,
-                             i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop, i_tun_rsp_pop,
-                             i_tun_seg_valid, i_tun_seg_hdr, i_tun_seg_data, i_link_active,
-                             i_flush};
+                             i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop, i_tun_req_held,
+                             i_tun_rsp_pop, i_tun_seg_valid, i_tun_seg_hdr, i_tun_seg_data,
+                             i_link_active, i_flush};
 
   end
 
@@ -351,6 +356,7 @@ module bl_tunnel #(
         .i_time_valid        (i_time_valid),
         .i_time_rx_msg       (i_time_rx_msg),
         .i_time_capture      (i_time_capture),
+        .i_init_valid        (i_init_valid),
         .o_remote_frame_pulse(o_remote_frame_pulse),
         .o_time_offset       (o_time_offset),
         .o_link_delay        (link_delay),
@@ -370,7 +376,7 @@ module bl_tunnel #(
 
     logic unused_time;
     assign unused_time = ^{i_time, i_frame_pulse, i_time_sent, i_time_stamp, i_time_valid,
-                           i_time_rx_msg, i_time_capture};
+                           i_time_rx_msg, i_time_capture, i_init_valid};
   end
 
   logic unused_pprot;

@@ -32,6 +32,7 @@ module bl_tunnel_axil_sub #(
     output logic [   bl_pkg::SEG_LEN_WIDTH-1:0] o_req_len,
     output logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_req_data,
     input  logic                                i_req_pop,
+    input  logic                                i_req_held,
 
     input logic                                i_rsp_valid,
     input logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_rsp_data,
@@ -133,13 +134,8 @@ module bl_tunnel_axil_sub #(
   logic pop;
 
   logic head_done;
-  logic b_load;
-  logic r_load;
-  logic bvalid_r;
-  logic [1:0] bresp_r;
-  logic rvalid_r;
-  logic [1:0] rresp_r;
-  logic [DATA_WIDTH-1:0] rdata_r;
+  logic b_take;
+  logic r_take;
 
   credit_count_t credit_r;
   logic timeout_r;
@@ -393,10 +389,12 @@ module bl_tunnel_axil_sub #(
       && rsp_tag == match_r && rsp_write == match_write;
   assign rsp_stale = i_rsp_valid && !rsp_hit;
 
-  // a request popped in its last cycle counts as sent and expires one cycle later
+  // A request that the scheduler holds, or pops in its last cycle, counts as
+  // sent and expires once it has left. The scheduler has spent its credit, so it
+  // can no longer be withdrawn.
   assign overdue = clock_r - match_deadline;
   assign expire = outstanding && !overdue[CLOCK_WIDTH-1] && !rsp_hit && !flush_all
-      && !(!pending && pop);
+      && !(!pending && (pop || i_req_held));
   assign withdraw = expire && !pending;
 
   always_comb begin
@@ -419,11 +417,12 @@ module bl_tunnel_axil_sub #(
     end
   end
 
-  // completion in order on B or R
+  // Completion in order on B or R. The head entry drives the port directly,
+  // because nothing writes it again until head moves on.
   assign head_done = head_r != match_low;
-  assign b_load = head_done && head_write && (!bvalid_r || i_s_axil_bready);
-  assign r_load = head_done && !head_write && (!rvalid_r || i_s_axil_rready);
-  assign head_nxt = head_r + POINTER_WIDTH'(b_load || r_load);
+  assign b_take = o_s_axil_bvalid && i_s_axil_bready;
+  assign r_take = o_s_axil_rvalid && i_s_axil_rready;
+  assign head_nxt = head_r + POINTER_WIDTH'(b_take || r_take);
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
@@ -439,47 +438,11 @@ module bl_tunnel_axil_sub #(
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
-      bvalid_r <= 1'b0;
-      rvalid_r <= 1'b0;
-    end else begin
-      bvalid_r <= b_load || (bvalid_r && !i_s_axil_bready);
-      rvalid_r <= r_load || (rvalid_r && !i_s_axil_rready);
-    end
-  end
-
-  logic b_gclk;
-  logic r_gclk;
-
-  bl_clock_gate u_b_gate (
-      .i_clk    (i_clk),
-      .i_en     (b_load),
-      .i_test_en(1'b0),
-      .o_gclk   (b_gclk)
-  );
-
-  bl_clock_gate u_r_gate (
-      .i_clk    (i_clk),
-      .i_en     (r_load),
-      .i_test_en(1'b0),
-      .o_gclk   (r_gclk)
-  );
-
-  always_ff @(posedge b_gclk) begin
-    bresp_r <= head_resp;
-  end
-
-  always_ff @(posedge r_gclk) begin
-    rresp_r <= head_resp;
-    rdata_r <= head_data;
-  end
-
-  assign o_s_axil_bvalid = bvalid_r && i_rst_n;
-  assign o_s_axil_bresp  = bresp_r;
-  assign o_s_axil_rvalid = rvalid_r && i_rst_n;
-  assign o_s_axil_rresp  = rresp_r;
-  assign o_s_axil_rdata  = rdata_r;
+  assign o_s_axil_bvalid = head_done && head_write && i_rst_n;
+  assign o_s_axil_bresp  = head_resp;
+  assign o_s_axil_rvalid = head_done && !head_write && i_rst_n;
+  assign o_s_axil_rresp  = head_resp;
+  assign o_s_axil_rdata  = head_data;
 
   // response credits, every received response is consumed at once
   always_ff @(posedge i_clk) begin
@@ -538,6 +501,15 @@ module bl_tunnel_axil_sub #(
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_pop |-> o_req_valid)
   else $error("bl_tunnel_axil_sub: request popped while none is offered");
+
+  a_held_stable :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_req_held && !i_req_pop && !i_flush |=> o_req_valid && $stable(
+      o_req_data
+  ) && $stable(
+      o_req_len
+  ))
+  else $error("bl_tunnel_axil_sub: held request withdrawn or changed");
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enq && rsp_hit))

@@ -23,9 +23,10 @@ module bl_tunnel_regs #(
     output logic o_rate_wr,
     output logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0] o_rate_wr_channel,
     output logic [bl_pkg::RATE_WIDTH-1:0] o_rate_wr_value,
+    output logic [1:0] o_rate_wr_strb,
     input logic i_rate_wr_done,
     input logic i_rate_wr_ok,
-    input logic [NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] i_rate,
+    input logic [bl_pkg::RATE_WIDTH-1:0] i_rate_old,
     input logic [bl_pkg::RATE_SUM_WIDTH-1:0] i_rate_sum,
 
     input bl_pkg::link_state_e                          i_link_state,
@@ -113,6 +114,8 @@ module bl_tunnel_regs #(
   logic rate_wr_r;
   logic [CHANNEL_WIDTH-1:0] rate_channel_r;
   logic [RATE_WIDTH-1:0] rate_value_r;
+  logic [1:0] rate_strb_r;
+  logic rate_answer;
   logic commit;
 
   assign setup  = i_apb_psel && !i_apb_penable;
@@ -173,21 +176,19 @@ module bl_tunnel_regs #(
   logic irq_r;
 
   // write checks
-  logic [RATE_WIDTH-1:0] strb_mask;
+  logic [NUM_IRQ-1:0] strb_mask;
   logic hold_refused;
   logic reserve_refused;
   logic write_refused;
   logic rate_start;
-  logic [RATE_WIDTH-1:0] rate_merged;
-  logic [RATE_WIDTH-1:0] rate_current;
 
   always_comb begin
-    for (int i = 0; i < RATE_WIDTH; i++) begin
+    for (int i = 0; i < NUM_IRQ; i++) begin
       strb_mask[i] = i_apb_pstrb[i/8];
     end
   end
 
-  // per-channel and counter fields are read through one-hot and-or selects
+  // reservations and counters are read through one-hot and-or selects
   logic [ MAX_CHANNELS-1:0] channel_select;
   logic [ NUM_COUNTERS-1:0] counter_select;
   logic [RESERVE_WIDTH-1:0] reserve_current;
@@ -202,10 +203,8 @@ module bl_tunnel_regs #(
   end
 
   always_comb begin
-    rate_current = '0;
     reserve_current = '0;
     for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
-      rate_current = rate_current | (i_rate[ch] & {RATE_WIDTH{channel_select[ch]}});
       reserve_current = reserve_current | (reserve[ch] & {RESERVE_WIDTH{channel_select[ch]}});
     end
     count_current = '0;
@@ -214,12 +213,15 @@ module bl_tunnel_regs #(
     end
   end
 
-  assign rate_merged = (i_apb_pwdata[RATE_WIDTH-1:0] & strb_mask) | (rate_current & ~strb_mask);
   assign hold_refused = index == IDX_HOLD_CYCLES && i_apb_pstrb[0] && i_apb_pwdata[7:0] == '0;
   assign reserve_refused = sel_reserve && channel_present && i_apb_pstrb[0]
       && (i_apb_pwdata[3:0] == '0 || i_apb_pwdata[3:0] > 4'd8);
   assign write_refused = hold_refused || reserve_refused || (sel_rate && !channel_present);
-  assign rate_start = setup && i_apb_pwrite && aligned && sel_rate && channel_present;
+
+  // Reads and writes of RATE go to the scheduler, which holds the registers and
+  // their only read select. A read is sent as a write with no strobes.
+  assign rate_start = setup && aligned && sel_rate && channel_present;
+  assign rate_answer = rate_busy_r && i_rate_wr_done;
 
   // read data
   logic [DATA_WIDTH-1:0] rdata;
@@ -261,9 +263,7 @@ module bl_tunnel_regs #(
       IDX_TIME_OFFSET_HI: rdata = i_time_offset[63:32];
       IDX_LINK_DELAY: rdata = i_link_delay;
       default: begin
-        if (sel_rate) begin
-          rdata[RATE_WIDTH-1:0] = rate_current;
-        end else if (sel_reserve) begin
+        if (sel_reserve) begin
           rdata[RESERVE_WIDTH-1:0] = reserve_current;
         end else if (sel_counter) begin
           rdata[COUNT_WIDTH-1:0] = count_current;
@@ -304,7 +304,7 @@ module bl_tunnel_regs #(
 
   bl_clock_gate u_setup_gate (
       .i_clk    (i_clk),
-      .i_en     (setup),
+      .i_en     (setup || rate_answer),
       .i_test_en(1'b0),
       .o_gclk   (setup_gclk)
   );
@@ -317,12 +317,19 @@ module bl_tunnel_regs #(
   );
 
   always_ff @(posedge setup_gclk) begin
-    prdata_r <= (i_apb_pwrite || !defined) ? '0 : rdata;
+    if (i_apb_pwrite || !defined) begin
+      prdata_r <= '0;
+    end else if (rate_answer) begin
+      prdata_r <= DATA_WIDTH'(i_rate_old);
+    end else begin
+      prdata_r <= rdata;
+    end
   end
 
   always_ff @(posedge rate_gclk) begin
     rate_channel_r <= channel;
-    rate_value_r   <= rate_merged;
+    rate_value_r   <= i_apb_pwdata[RATE_WIDTH-1:0];
+    rate_strb_r    <= i_apb_pwrite ? i_apb_pstrb[1:0] : 2'b00;
   end
 
   // writes take effect when the access completes
@@ -562,10 +569,10 @@ module bl_tunnel_regs #(
     irq_set[IRQ_RETRAIN] = i_events.retrain;
     irq_set[IRQ_PEER_RESET] = i_events.peer_reset;
     irq_set[IRQ_TUNNEL_TIMEOUT] = i_tunnel_timeout;
-    irq_set[IRQ_ADMISSION] = rate_busy_r && i_rate_wr_done && !i_rate_wr_ok;
+    irq_set[IRQ_ADMISSION] = rate_answer && !i_rate_wr_ok;
     irq_clear = '0;
     if (commit && index == IDX_IRQ_STATUS) begin
-      irq_clear = wdata[NUM_IRQ-1:0] & strb_mask[NUM_IRQ-1:0];
+      irq_clear = wdata[NUM_IRQ-1:0] & strb_mask;
     end
   end
 
@@ -607,6 +614,7 @@ module bl_tunnel_regs #(
   assign o_rate_wr = rate_wr_r;
   assign o_rate_wr_channel = rate_channel_r;
   assign o_rate_wr_value = rate_value_r;
+  assign o_rate_wr_strb = rate_strb_r;
   assign o_err_count = count[CNT_CRC_ERROR];
   assign o_replay_count = count[CNT_REPLAY];
   assign o_irq = irq_r;

@@ -15,6 +15,7 @@ module bl_tunnel_time (
     input  logic                                       i_time_valid,
     input  bl_pkg::time_msg_t                          i_time_rx_msg,
     input  logic              [bl_pkg::TIME_WIDTH-1:0] i_time_capture,
+    input  logic                                       i_init_valid,
 
     output logic                          o_remote_frame_pulse,
     output logic [bl_pkg::TIME_WIDTH-1:0] o_time_offset,
@@ -89,6 +90,7 @@ module bl_tunnel_time (
   } y_source_e;
 
   // request after every local frame pulse
+  logic busy_r;
   logic req_r;
   logic [TIME_WIDTH-1:0] frame_time_r;
   logic measure_valid_r;
@@ -123,17 +125,16 @@ module bl_tunnel_time (
   assign o_time_msg.tx_stamp = '0;
   assign o_time_msg.frame_time = frame_time_r;
 
-  // received fields, held while the steps run. The capture time is read from
-  // the port, which holds it until the next good TIME flit.
+  // The received message and its capture time are read from the ports, which
+  // hold them until the next good TIME or INIT flit. An INIT flit therefore ends
+  // the steps of the flit before it, and the next TIME flit starts afresh.
   logic in_gclk;
-  logic [HALF-1:0] stamp_hi_r;
-  logic [TIME_WIDTH-1:0] far_measure_r;
-  logic far_valid_r;
-  logic [TIME_WIDTH-1:0] frame_r;
   logic [TIME_WIDTH-1:0] previous_r;
   logic [LAG_WIDTH-1:0] lag_r;
   logic gap_check_r;
   logic track_r;
+  logic run;
+  logic finish;
 
   bl_clock_gate u_in_gate (
       .i_clk    (i_clk),
@@ -143,43 +144,52 @@ module bl_tunnel_time (
   );
 
   always_ff @(posedge in_gclk) begin
-    stamp_hi_r <= i_time_rx_msg.tx_stamp[TIME_WIDTH-1:HALF];
-    far_measure_r <= i_time_rx_msg.measure;
-    frame_r <= i_time_rx_msg.frame_time;
-    previous_r <= frame_r;
     lag_r <= i_time[LAG_WIDTH-1:0] - i_time_capture[LAG_WIDTH-1:0] + LOAD_STEPS;
+  end
+
+  // previous frame time, kept once the gap check of its own flit is done
+  logic previous_gclk;
+
+  bl_clock_gate u_previous_gate (
+      .i_clk    (i_clk),
+      .i_en     (finish),
+      .i_test_en(1'b0),
+      .o_gclk   (previous_gclk)
+  );
+
+  always_ff @(posedge previous_gclk) begin
+    previous_r <= i_time_rx_msg.frame_time;
   end
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      far_valid_r <= 1'b0;
       gap_check_r <= 1'b0;
       track_r <= 1'b0;
     end else begin
       if (i_time_valid) begin
-        far_valid_r <= i_time_rx_msg.measure_valid;
-        gap_check_r <= track_r && i_link_active;
+        gap_check_r <= track_r && i_link_active && !busy_r;
       end
-      if (!i_link_active) begin
+      if (!i_link_active || i_init_valid || (i_time_valid && busy_r)) begin
         track_r <= 1'b0;
-      end else if (i_time_valid) begin
+      end else if (finish) begin
         track_r <= 1'b1;
       end
     end
   end
 
   // step sequence, restarted by every good TIME flit
-  logic  busy_r;
   step_e step_r;
   step_e step;
 
   assign step = i_time_valid ? STEP_MEASURE_LO : step_r;
+  assign run = (i_time_valid || busy_r) && !i_init_valid;
+  assign finish = run && step == STEP_HALF;
 
   always_ff @(posedge i_clk) begin
-    if (!i_rst_n) begin
+    if (!i_rst_n || i_init_valid) begin
       busy_r <= 1'b0;
       step_r <= STEP_MEASURE_LO;
-    end else if (i_time_valid || busy_r) begin
+    end else if (run) begin
       busy_r <= step != STEP_HALF;
       step_r <= step == STEP_HALF ? STEP_MEASURE_LO : step_e'(step + 1'b1);
     end
@@ -311,11 +321,11 @@ module bl_tunnel_time (
 
   always_comb begin
     x_leaf[X_STAMP_LO] = i_time_rx_msg.tx_stamp[HALF-1:0];
-    x_leaf[X_STAMP_HI] = stamp_hi_r;
-    x_leaf[X_MEASURE_LO] = far_measure_r[HALF-1:0];
-    x_leaf[X_MEASURE_HI] = far_measure_r[TIME_WIDTH-1:HALF];
-    x_leaf[X_FRAME_LO] = frame_r[HALF-1:0];
-    x_leaf[X_FRAME_HI] = frame_r[TIME_WIDTH-1:HALF];
+    x_leaf[X_STAMP_HI] = i_time_rx_msg.tx_stamp[TIME_WIDTH-1:HALF];
+    x_leaf[X_MEASURE_LO] = i_time_rx_msg.measure[HALF-1:0];
+    x_leaf[X_MEASURE_HI] = i_time_rx_msg.measure[TIME_WIDTH-1:HALF];
+    x_leaf[X_FRAME_LO] = i_time_rx_msg.frame_time[HALF-1:0];
+    x_leaf[X_FRAME_HI] = i_time_rx_msg.frame_time[TIME_WIDTH-1:HALF];
     x_leaf[X_ACC_LO] = acc_lo_r;
     x_leaf[X_ACC_HI] = acc_hi_r;
 
@@ -366,8 +376,8 @@ module bl_tunnel_time (
   logic acc_lo_gclk;
   logic acc_hi_gclk;
 
-  assign acc_lo_load = (i_time_valid || busy_r) && !high && step != STEP_DELAY && step != STEP_HALF;
-  assign acc_hi_load = (i_time_valid || busy_r)
+  assign acc_lo_load = run && !high && step != STEP_DELAY && step != STEP_HALF;
+  assign acc_hi_load = run
       && (step == STEP_SPLIT_HI || step == STEP_TARGET_HI || step == STEP_LOCAL_HI
           || step == STEP_LEAD_HI);
 
@@ -402,9 +412,9 @@ module bl_tunnel_time (
   logic delay_gclk;
   logic offset_valid_r;
 
-  assign measure_load = busy_r && step == STEP_MEASURE_HI;
-  assign offset_load  = busy_r && step == STEP_OFFSET_HI && far_valid_r;
-  assign delay_load   = busy_r && step == STEP_DELAY && far_valid_r;
+  assign measure_load = run && step == STEP_MEASURE_HI;
+  assign offset_load  = run && step == STEP_OFFSET_HI && i_time_rx_msg.measure_valid;
+  assign delay_load   = run && step == STEP_DELAY && i_time_rx_msg.measure_valid;
 
   bl_clock_gate u_measure_gate (
       .i_clk    (i_clk),
@@ -437,7 +447,8 @@ module bl_tunnel_time (
   end
 
   always_ff @(posedge delay_gclk) begin
-    o_link_delay <= i_rst_n ? {far_measure_r[HALF] ^ measure_r[HALF] ^ sum[HALF], sum[HALF-1:1]} : '0;
+    o_link_delay <= i_rst_n ? {i_time_rx_msg.measure[HALF] ^ measure_r[HALF] ^ sum[HALF], sum[HALF-1:1]}
+        : '0;
   end
 
   always_ff @(posedge i_clk) begin
@@ -459,7 +470,7 @@ module bl_tunnel_time (
   logic gap_small_r;
 
   always_ff @(posedge i_clk) begin
-    if (busy_r && step == STEP_GAP_HI) begin
+    if (run && step == STEP_GAP_HI) begin
       gap_small_r <= sum[HALF-1:0] == '0;
     end
   end
@@ -468,8 +479,7 @@ module bl_tunnel_time (
     if (!i_rst_n) begin
       o_time_dropped <= 1'b0;
     end else begin
-      o_time_dropped <= busy_r && step == STEP_HALF && gap_check_r
-          && (!gap_small_r || (carry_r && sum[HALF]));
+      o_time_dropped <= finish && gap_check_r && (!gap_small_r || (carry_r && sum[HALF]));
     end
   end
 
@@ -478,7 +488,7 @@ module bl_tunnel_time (
   logic [REMAIN_WIDTH-1:0] remain_full;
 
   assign remain_full = {sum[REMAIN_WIDTH-HALF-1:0], acc_lo_r};
-  assign load = busy_r && step == STEP_REMAIN_HI && offset_valid_r
+  assign load = run && step == STEP_REMAIN_HI && offset_valid_r
       && (sum[HALF-1:REMAIN_WIDTH-HALF-1] == '0 || sum[HALF-1:REMAIN_WIDTH-HALF-1] == '1);
 
   // countdown, moved on by one period when due or past
@@ -521,10 +531,12 @@ module bl_tunnel_time (
 
 `ifndef SYNTHESIS
   logic [TIME_WIDTH-1:0] check_capture_r;
+  time_msg_t check_msg_r;
 
   always_ff @(posedge i_clk) begin
     if (i_time_valid) begin
       check_capture_r <= i_time_capture;
+      check_msg_r <= i_time_rx_msg;
     end
   end
 
@@ -539,8 +551,9 @@ module bl_tunnel_time (
 
   a_capture_held :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    busy_r && !i_time_valid |-> i_time_capture == check_capture_r)
-  else $error("bl_tunnel_time: capture time changed while its flit is processed");
+    busy_r && !i_time_valid && !i_init_valid |-> i_time_capture == check_capture_r
+      && i_time_rx_msg == check_msg_r)
+  else $error("bl_tunnel_time: TIME message changed while its flit is processed");
 
   a_due_matches :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) due_r == (remain_r == '0))
