@@ -13,11 +13,16 @@ and registers the response, so an ordinary access completes in its first
 access cycle with no wait state. A write takes effect at the end of that
 cycle, and read data is sampled in the setup phase.
 
-A write to ``RATE[c]`` of a built channel waits for the scheduler. The setup
-phase merges the byte strobes with the current rate, ``o_rate_wr`` pulses in
-the first access cycle with the channel and the new value, and PREADY stays
-low until ``i_rate_wr_done``. The access completes in the cycle after that
-answer, with PSLVERR set when ``i_rate_wr_ok`` was low. A refusal also sets
+The ``RATE[c]`` registers of built channels sit in ``bl_sched``, which reads
+them through the one select it also uses for scheduling, so every access to
+them waits for the scheduler. ``o_rate_wr`` pulses in the first access cycle
+with the channel, PWDATA bits 12:0 and PSTRB bits 1:0. A read is sent the
+same way with both strobes clear, which stores the rate unchanged. The
+scheduler merges the strobed bytes with the old rate, runs the admission
+check and answers with ``i_rate_wr_done``, ``i_rate_wr_ok`` and the old rate
+on ``i_rate_old``, which read data takes in the cycle of the answer. PREADY
+stays low until that answer, and the access completes in the cycle after it,
+with PSLVERR set when ``i_rate_wr_ok`` was low. A refusal also sets
 ``IRQ_STATUS`` bit 8 in the cycle of the answer. The number of wait states is
 therefore the scheduler's answer time plus one.
 
@@ -133,8 +138,8 @@ holds during the access. ``bl_link`` takes the advertised pool from it, so
 the sixteen reservations are never added up in one cycle. It resets to 4
 times ``NUM_CHANNELS``.
 
-Read data comes from one select over every readable field, registered
-in the setup phase. The RATE merge uses the same rate select.
+Read data comes from one select over every readable field except
+``RATE[c]``, registered in the setup phase.
 
 ``BUILD.SEQ_WIDTH`` reports ``bl_pkg::SEQ_WIDTH``, because ``bl_tunnel`` has
 no sequence-width parameter. ``LINK_STATUS`` shows ``i_link_state`` and the

@@ -22,8 +22,8 @@ pick never waits for credit arithmetic.
    * - module
      - contents
    * - ``bl_sched``
-     - pick order, deficit round-robin visits, flush discards, the two-entry
-       output stage and the tunnel data register
+     - pick order, deficit round-robin visits, flush discards and the
+       two-entry output stage
    * - ``bl_sched_stage``
      - channel table (sent counts and carried deficit), the shared select,
        credit flags, the visit budget and the rescan of idle channels
@@ -52,9 +52,13 @@ Ports
    * - ``i_tun_req_*``, ``i_tun_rsp_*``
      - in
      - head of the tunnel request and response queues (valid, length, data)
+   * - ``o_tun_req_held``
+     - out
+     - a picked tunnel request is in the output stage, so ``bl_tunnel`` must
+       keep it offered and unchanged
    * - ``o_tun_req_pop``, ``o_tun_rsp_pop``
      - out
-     - removes the tunnel segment in the cycle it is granted
+     - removes the tunnel segment in the cycle the transmitter takes it
    * - ``o_grant_valid``, ``i_grant_ready``
      - out, in
      - grant handshake, ``o_grant_valid`` is a register
@@ -66,9 +70,9 @@ Ports
      - see `Grant fields`_
    * - ``o_grant_data``
      - out
-     - the last tunnel segment granted, byte 0 in bits 7:0, valid with a
-       tunnel grant only and only up to the segment's length. Bytes 11 and up
-       are zero, and bytes 6 to 10 of a response hold request bytes.
+     - bytes of the tunnel segment at the head of the output stage, byte 0
+       in bits 7:0, valid with a tunnel grant only and only up to the
+       segment's length. Bytes 6 and up of a response are request bytes.
    * - ``i_peer_credit``, ``i_peer_limits``
      - in
      - cumulative returned counts of the 34 credit classes and the peer's
@@ -79,15 +83,16 @@ Ports
    * - ``i_flush``
      - in
      - peer reset or link restart, see `Flush`_
-   * - ``i_rate_wr``, ``i_rate_wr_channel``, ``i_rate_wr_value``
+   * - ``i_rate_wr``, ``i_rate_wr_channel``, ``i_rate_wr_value``,
+       ``i_rate_wr_strb``
      - in
-     - ``RATE`` write request, see `Admission`_
-   * - ``o_rate_wr_done``, ``o_rate_wr_ok``
+     - ``RATE`` access, a read having both strobes clear, see `Admission`_
+   * - ``o_rate_wr_done``, ``o_rate_wr_ok``, ``o_rate_old``
      - out
-     - result of the write
-   * - ``o_rate``, ``o_rate_sum``
+     - result of the access and the rate it found
+   * - ``o_rate_sum``
      - out
-     - the rate registers and their sum
+     - sum of the rate registers
    * - ``o_busy``
      - out
      - registered, high while a descriptor or tunnel segment waits or the
@@ -122,15 +127,20 @@ while the stage sets up the budget, nor after a continuing grant that the
 stage could not book at once (see `Channel stage`_). Tunnel segments and
 discards can use those cycles.
 
-The pick pops the descriptor or the tunnel segment in the same cycle. The
-entry written to the output stage holds the header fields, the first region
-word and the discard flag. A tunnel segment's bytes go to one clock-gated
-register of ``TUNNEL_REQ_LEN`` (11) bytes, the longest tunnel segment, which
-is why only one tunnel segment can be in the output stage at a time. This
-costs nothing because the transmitter takes at most one tunnel segment per
-flit. Only the first ``TUNNEL_RSP_LEN`` (6) bytes are selected between the
-request and the response. The bytes above them always load from the request,
-because the transmitter writes no byte past a segment's length.
+The pick pops a descriptor in the same cycle. The entry written to the
+output stage holds the header fields, the first region word and the discard
+flag. A tunnel segment is not copied. Its credit is spent at the pick, but
+``bl_tunnel`` keeps offering it, unchanged, until the transmitter takes the
+grant, and only then does ``o_tun_req_pop`` or ``o_tun_rsp_pop`` remove it.
+``o_tun_req_held`` tells the subordinate side not to withdraw a picked
+request on a timeout. The grant bytes are therefore the offered bytes, and
+only the first ``TUNNEL_RSP_LEN`` (6) bytes are selected between the request
+and the response by the channel of the head entry. The bytes above them
+always come from the request, because the transmitter writes no byte past a
+segment's length. Only one tunnel segment can be in the output stage at a
+time, which costs nothing because the transmitter takes at most one tunnel
+segment per flit. A flush drops a held tunnel segment from the output stage
+in the same cycle in which ``bl_tunnel`` drops it.
 
 Grant fields
 ------------
@@ -299,15 +309,20 @@ taken before the flush.
 Admission
 ---------
 
-A ``RATE`` write arrives as a pulse on ``i_rate_wr`` with the channel and the
-value, which must stay stable until ``o_rate_wr_done``. The check takes the
-first cycle after the request in which the stage does not book a grant, at
-most two cycles after it, and reads the old rate through the stage select.
-The new sum (old sum - old rate + new rate) is compared with ``RATE_CAP``
-(5,734). If it fits, the rate register and the sum are written. ``o_rate_wr_done`` pulses two or three cycles after
-the request, with ``o_rate_wr_ok`` showing the result. A refused write, or a
-write to a channel at or above ``NUM_CHANNELS``, changes nothing. A new write
-must not arrive before the previous one is answered.
+A ``RATE`` access arrives as a pulse on ``i_rate_wr`` with the channel, the
+value and two byte strobes, which must stay stable until ``o_rate_wr_done``.
+The check takes the first cycle after the request in which the stage does not
+book a grant, at most two cycles after it, and reads the old rate through the
+stage select. The strobed bytes of the value are merged with the old rate,
+and the new sum (old sum - old rate + merged rate) is compared with
+``RATE_CAP`` (5,734). If it fits, the rate register and the sum are written.
+``o_rate_wr_done`` pulses two or three cycles after the request, with
+``o_rate_wr_ok`` showing the result and ``o_rate_old`` the rate found. An
+access with both strobes clear is how the register file reads a rate. It
+rewrites the same value and always passes. A refused write, or a write to a
+channel at or above ``NUM_CHANNELS``, changes nothing. A new access must not
+arrive before the previous one is answered. This one select is the only
+read path of the rate registers.
 
 .. list-table::
    :header-rows: 1
@@ -315,9 +330,10 @@ must not arrive before the previous one is answered.
    * - signal
      - reset
      - meaning
-   * - ``o_rate[c]``
-     - 0
-     - programmed rate of channel ``c`` in bytes per 256 cycles, registered
+   * - ``o_rate_old``
+     - none
+     - rate of the accessed channel before the access, valid with
+       ``o_rate_wr_done``
    * - ``o_rate_sum``
      - 0
      - sum of all rates, registered, never above 5,734
@@ -326,7 +342,7 @@ must not arrive before the previous one is answered.
      - pulse two or three cycles after ``i_rate_wr``
    * - ``o_rate_wr_ok``
      - 0
-     - result of the last write, valid with ``o_rate_wr_done``
+     - result of the last access, valid with ``o_rate_wr_done``
 
 Assertions
 ----------
@@ -441,8 +457,8 @@ The paths that set the clock are these:
   three-operand subtraction. The continue decision uses a separate 14-bit
   subtraction from registers, so the rate select stays off the pick path.
 
-The rate registers, the channel table, the output entries and the tunnel
-data register load through ``bl_clock_gate``. The reset and flush clear of
+The rate registers, the channel table and the output entries load through
+``bl_clock_gate``. The reset and flush clear of
 the channel table and the rate registers is applied once to their shared
 write value rather than inside each gated register.
 

@@ -32,6 +32,9 @@ and ``CNT_TIME_DROPPED`` stay zero.
    * - ``i_time_valid``, ``i_time_rx_msg``, ``i_time_capture``
      - in
      - good TIME flit from ``bl_flit_rx`` with its capture time
+   * - ``i_init_valid``
+     - in
+     - good INIT flit from ``bl_flit_rx``, which replaces the message
    * - ``o_remote_frame_pulse``, ``o_time_offset``
      - out
      - the recovered pulse and the offset (far time minus local time)
@@ -55,12 +58,14 @@ Receiving
 A good TIME flit is worked through by one shared 32-bit adder over 19 steps,
 the low half of each 64-bit sum in one step and the high half, with the
 registered carry, in the next. The flit's measurement ``m_out``, its frame
-time, the high half of its stamp and the previous frame time are held in
-registers loaded in the cycle of ``i_time_valid``, because the message is
-valid only in that cycle. The capture time is read from ``i_time_capture``
-throughout, which ``bl_flit_rx`` holds until the next good TIME flit. A new
-flit restarts the steps at step 0, and the flit that was being worked on
-then updates only what it had finished. ``m_in`` is the capture time minus
+time, its stamp and its capture time are read from the ports throughout,
+because ``bl_flit_rx`` holds them in its payload register until the next good
+INIT or TIME flit, so the unit keeps no copy. A good INIT flit
+(``i_init_valid``) therefore ends the steps in its own cycle, and the flit
+that was being worked on keeps only the results it had finished. A new TIME
+flit restarts the steps at step 0 in the same way. Only the previous frame
+time is a register of the unit, loaded in the last step of a flit whose steps
+ran to the end. ``m_in`` is the capture time minus
 the received stamp, and ``lag`` is ``i_time`` minus the capture time in the
 cycle of ``i_time_valid`` (low 8 bits) plus 14.
 
@@ -151,7 +156,9 @@ that skips frame pulses, or runs with a longer frame period, is counted the
 same way.
 
 The drop check runs in the last steps, so a flit whose steps are cut short by
-the next good TIME flit is not checked itself, although its frame time is
-still the previous one for the next check. Far frame pulses are normally
-millions of cycles apart, and every flit is worked through in full when good
-TIME flits arrive at least 19 cycles apart.
+a good TIME or INIT flit is not checked itself, and the next TIME flit is not
+checked either, because the previous frame time was not updated. Far frame
+pulses are normally millions of cycles apart, and every flit is worked
+through in full when good TIME flits arrive at least 19 cycles apart and no
+INIT flit arrives in between. INIT flits arrive only while the link
+initializes and as the single answer to the last INIT of an ACTIVE side.

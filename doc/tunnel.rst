@@ -63,10 +63,14 @@ are two register groups with their own clock gate (``bl_clock_gate``). The
 receive queue entries and the response slots on the manager side are gated
 the same way.
 
-The entry at send is offered to ``bl_sched`` on ``o_tun_req_*`` and
-``i_tun_req_pop`` moves the pointer on. ``o_tun_req_valid`` comes from the
-pointers and the peer's tunnel option only, and it may fall without a pop
-when that request is withdrawn.
+The entry at send is offered to ``bl_sched`` on ``o_tun_req_*``. Once the
+scheduler has picked it, ``i_tun_req_held`` is high and the entry stays
+offered and unchanged until ``i_tun_req_pop``, which comes when the
+transmitter takes the segment and moves the pointer on. The scheduler has no
+copy of the request bytes, so it passes them from ``o_tun_req_data`` to the
+transmitter. ``o_tun_req_valid`` comes from the pointers and the peer's
+tunnel option only, and it may fall without a pop when a request that is not
+held is withdrawn.
 
 A received response is compared in the cycle it arrives, against the match
 count and the write bit of the entry at match, and only while match is behind
@@ -82,17 +86,19 @@ because an entry can become the match entry up to one full timeout after its
 deadline (when the timeout was lowered while older accesses waited), and it
 must still read as expired then. If the entry that ends was not sent, send
 moves on with match, which withdraws the request. A response takes priority
-over the expiry in the same cycle, and a pop in the expiry cycle makes the
-request count as sent.
+over the expiry in the same cycle. A request that is held, or popped in the
+expiry cycle, counts as sent, because its credit is already spent. Its expiry
+waits for the pop and comes in the cycle after it.
 
 The entries at send, match and head are read through one-hot AND-OR selects
 decoded from the low pointer bits. The manager side reads its queue head and
 its head response slot the same way.
 
-The entry at head is moved into the B or R output register when that
-register is empty or being taken, so B and R are both registered. Both
-output registers are clock-gated. A response
-that arrives at an idle table reaches BVALID or RVALID two cycles later.
+B and R are driven from the entry at head through its select, and head
+moves on when the response is taken. Nothing writes the head entry while it
+waits, so the payload is stable without output registers. BVALID and RVALID
+come from the pointer registers. A response that arrives at an idle table
+reaches BVALID or RVALID one cycle later.
 
 ``i_flush`` moves match and send to tail, which ends every queued access with
 its preset SLVERR. While the peer is known to have no tunnel the same happens
@@ -137,7 +143,7 @@ Timing
    * - last of AW and W (or AR) accepted to ``o_tun_req_valid``
      - 2, or 3 when a response completes an access in the queueing cycle
    * - response segment received to BVALID or RVALID, idle table
-     - 2
+     - 1
    * - request segment received to AWVALID or ARVALID, idle port
      - 2
    * - B or R taken on the manager port to ``o_tun_rsp_valid``
@@ -167,6 +173,9 @@ Assertions
      - no access is queued into a full table, or in a cycle in which a
        response completes one, and no request is popped while none is
        offered
+   * - ``bl_tunnel_axil_sub``
+     - a held request stays offered with the same length and bytes until
+       it is popped or flushed
    * - ``bl_tunnel_axil_mgr``
      - AWVALID, WVALID and ARVALID with their payloads stay stable until
        taken
