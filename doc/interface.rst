@@ -512,9 +512,8 @@ still waiting ends right after the older one. With an unchanged
 ``TUNNEL_TIMEOUT`` this never happens. A value of zero ends every access one
 cycle after it is queued. A late response to an access that timed out is
 stale. A response that arrives in the cycle its access expires completes the
-access normally. A request that the scheduler has already picked for a flit
-when its timer expires counts as sent. It ends with SLVERR in the cycle after
-the transmitter takes it, and its response is stale.
+access normally. A request that is sent in the cycle its timer expires counts
+as sent, so it ends with SLVERR in the next cycle and its response is stale.
 
 While the link is not ACTIVE, queued accesses wait and their timers run. An
 access that is outstanding across a retrain completes normally if its response

@@ -22,8 +22,8 @@ pick never waits for credit arithmetic.
    * - module
      - contents
    * - ``bl_sched``
-     - pick order, deficit round-robin visits, flush discards and the
-       two-entry output stage
+     - pick order, deficit round-robin visits, flush discards, the two-entry
+       output stage and the tunnel data register
    * - ``bl_sched_stage``
      - channel table (sent counts and carried deficit), the shared select,
        credit flags, the visit budget and the rescan of idle channels
@@ -52,13 +52,9 @@ Ports
    * - ``i_tun_req_*``, ``i_tun_rsp_*``
      - in
      - head of the tunnel request and response queues (valid, length, data)
-   * - ``o_tun_req_held``
-     - out
-     - a picked tunnel request is in the output stage, so ``bl_tunnel`` must
-       keep it offered and unchanged
    * - ``o_tun_req_pop``, ``o_tun_rsp_pop``
      - out
-     - removes the tunnel segment in the cycle the transmitter takes it
+     - removes the tunnel segment in the cycle it is granted
    * - ``o_grant_valid``, ``i_grant_ready``
      - out, in
      - grant handshake, ``o_grant_valid`` is a register
@@ -70,9 +66,9 @@ Ports
      - see `Grant fields`_
    * - ``o_grant_data``
      - out
-     - bytes of the tunnel segment at the head of the output stage, byte 0
-       in bits 7:0, valid with a tunnel grant only and only up to the
-       segment's length. Bytes 6 and up of a response are request bytes.
+     - the last tunnel segment granted, byte 0 in bits 7:0, valid with a
+       tunnel grant only and only up to the segment's length. Bytes 11 and up
+       are zero, and bytes 6 to 10 of a response hold request bytes.
    * - ``i_peer_credit``, ``i_peer_limits``
      - in
      - cumulative returned counts of the 34 credit classes and the peer's
@@ -127,20 +123,15 @@ while the stage sets up the budget, nor after a continuing grant that the
 stage could not book at once (see `Channel stage`_). Tunnel segments and
 discards can use those cycles.
 
-The pick pops a descriptor in the same cycle. The entry written to the
-output stage holds the header fields, the first region word and the discard
-flag. A tunnel segment is not copied. Its credit is spent at the pick, but
-``bl_tunnel`` keeps offering it, unchanged, until the transmitter takes the
-grant, and only then does ``o_tun_req_pop`` or ``o_tun_rsp_pop`` remove it.
-``o_tun_req_held`` tells the subordinate side not to withdraw a picked
-request on a timeout. The grant bytes are therefore the offered bytes, and
-only the first ``TUNNEL_RSP_LEN`` (6) bytes are selected between the request
-and the response by the channel of the head entry. The bytes above them
-always come from the request, because the transmitter writes no byte past a
-segment's length. Only one tunnel segment can be in the output stage at a
-time, which costs nothing because the transmitter takes at most one tunnel
-segment per flit. A flush drops a held tunnel segment from the output stage
-in the same cycle in which ``bl_tunnel`` drops it.
+The pick pops the descriptor or the tunnel segment in the same cycle. The
+entry written to the output stage holds the header fields, the first region
+word and the discard flag. A tunnel segment's bytes go to one clock-gated
+register of ``TUNNEL_REQ_LEN`` (11) bytes, the longest tunnel segment, which
+is why only one tunnel segment can be in the output stage at a time. This
+costs nothing because the transmitter takes at most one tunnel segment per
+flit. Only the first ``TUNNEL_RSP_LEN`` (6) bytes are selected between the
+request and the response. The bytes above them always load from the request,
+because the transmitter writes no byte past a segment's length.
 
 Grant fields
 ------------
@@ -457,8 +448,8 @@ The paths that set the clock are these:
   three-operand subtraction. The continue decision uses a separate 14-bit
   subtraction from registers, so the rate select stays off the pick path.
 
-The rate registers, the channel table and the output entries load through
-``bl_clock_gate``. The reset and flush clear of
+The rate registers, the channel table, the output entries and the tunnel
+data register load through ``bl_clock_gate``. The reset and flush clear of
 the channel table and the rate registers is applied once to their shared
 write value rather than inside each gated register.
 

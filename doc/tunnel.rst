@@ -63,14 +63,10 @@ are two register groups with their own clock gate (``bl_clock_gate``). The
 receive queue entries and the response slots on the manager side are gated
 the same way.
 
-The entry at send is offered to ``bl_sched`` on ``o_tun_req_*``. Once the
-scheduler has picked it, ``i_tun_req_held`` is high and the entry stays
-offered and unchanged until ``i_tun_req_pop``, which comes when the
-transmitter takes the segment and moves the pointer on. The scheduler has no
-copy of the request bytes, so it passes them from ``o_tun_req_data`` to the
-transmitter. ``o_tun_req_valid`` comes from the pointers and the peer's
-tunnel option only, and it may fall without a pop when a request that is not
-held is withdrawn.
+The entry at send is offered to ``bl_sched`` on ``o_tun_req_*`` and
+``i_tun_req_pop`` moves the pointer on. ``o_tun_req_valid`` comes from the
+pointers and the peer's tunnel option only, and it may fall without a pop
+when that request is withdrawn.
 
 A received response is compared in the cycle it arrives, against the match
 count and the write bit of the entry at match, and only while match is behind
@@ -86,9 +82,8 @@ because an entry can become the match entry up to one full timeout after its
 deadline (when the timeout was lowered while older accesses waited), and it
 must still read as expired then. If the entry that ends was not sent, send
 moves on with match, which withdraws the request. A response takes priority
-over the expiry in the same cycle. A request that is held, or popped in the
-expiry cycle, counts as sent, because its credit is already spent. Its expiry
-waits for the pop and comes in the cycle after it.
+over the expiry in the same cycle, and a pop in the expiry cycle makes the
+request count as sent.
 
 The entries at send, match and head are read through one-hot AND-OR selects
 decoded from the low pointer bits. The manager side reads its queue head and
@@ -173,9 +168,6 @@ Assertions
      - no access is queued into a full table, or in a cycle in which a
        response completes one, and no request is popped while none is
        offered
-   * - ``bl_tunnel_axil_sub``
-     - a held request stays offered with the same length and bytes until
-       it is popped or flushed
    * - ``bl_tunnel_axil_mgr``
      - AWVALID, WVALID and ARVALID with their payloads stay stable until
        taken

@@ -175,7 +175,6 @@ module bl_d2d #(
   logic [SEG_LEN_WIDTH-1:0] tun_req_len;
   logic [TUNNEL_SEG_WIDTH-1:0] tun_req_data;
   logic tun_req_pop;
-  logic tun_req_held;
   logic tun_rsp_valid;
   logic [SEG_LEN_WIDTH-1:0] tun_rsp_len;
   logic [TUNNEL_SEG_WIDTH-1:0] tun_rsp_data;
@@ -397,7 +396,6 @@ module bl_d2d #(
     .i_tun_req_len     (tun_req_len),
     .i_tun_req_data    (tun_req_data),
     .o_tun_req_pop     (tun_req_pop),
-    .o_tun_req_held    (tun_req_held),
     .i_tun_rsp_valid   (tun_rsp_valid),
     .i_tun_rsp_len     (tun_rsp_len),
     .i_tun_rsp_data    (tun_rsp_data),
@@ -649,7 +647,6 @@ module bl_d2d #(
     .o_tun_req_len      (tun_req_len),
     .o_tun_req_data     (tun_req_data),
     .i_tun_req_pop      (tun_req_pop),
-    .i_tun_req_held     (tun_req_held),
     .o_tun_rsp_valid    (tun_rsp_valid),
     .o_tun_rsp_len      (tun_rsp_len),
     .o_tun_rsp_data     (tun_rsp_data),

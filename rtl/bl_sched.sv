@@ -15,7 +15,6 @@ module bl_sched #(
   input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_req_len,
   input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_req_data,
   output logic                                o_tun_req_pop,
-  output logic                                o_tun_req_held,
   input  logic                                i_tun_rsp_valid,
   input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_rsp_len,
   input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_rsp_data,
@@ -50,6 +49,8 @@ module bl_sched #(
 
   localparam int unsigned CHANNEL_WIDTH = $clog2(NUM_CHANNELS);
   localparam int unsigned WORD_WIDTH = $clog2(SEGBUF_REGION_WORDS);
+  localparam int unsigned HELD_BYTES = TUNNEL_REQ_LEN;
+  localparam int unsigned HELD_WIDTH = HELD_BYTES * 8;
   localparam int unsigned SHARED_WIDTH = TUNNEL_RSP_LEN * 8;
 
   typedef struct packed {
@@ -122,8 +123,6 @@ module bl_sched #(
   logic tunnel_open;
   logic tun_req_go;
   logic tun_rsp_go;
-  logic tun_req_pick;
-  logic tun_rsp_pick;
   logic prefer_req_r;
   pick_e pick_choice;
   pick_e pick_kind;
@@ -161,6 +160,8 @@ module bl_sched #(
   logic keep0;
   logic keep1;
   logic take;
+  logic [HELD_WIDTH-1:0] tunnel_data_r;
+  logic tunnel_data_clk;
   logic busy_r;
 
   bl_sched_rate #(
@@ -226,8 +227,8 @@ module bl_sched #(
     .i_peer_credit (i_peer_credit),
     .i_peer_limits (i_peer_limits),
     .i_pool_pick   (use_pool),
-    .i_tun_req_pick(tun_req_pick),
-    .i_tun_rsp_pick(tun_rsp_pick),
+    .i_tun_req_pick(o_tun_req_pop),
+    .i_tun_rsp_pick(o_tun_rsp_pop),
     .o_pool_ok     (pool_ok),
     .o_tun_req_ok  (tun_req_ok),
     .o_tun_rsp_ok  (tun_rsp_ok)
@@ -336,8 +337,8 @@ module bl_sched #(
   assign use_pool = credited_pick && |(chosen_onehot & ~reserved_ok);
 
   assign o_desc_pop = chosen_onehot;
-  assign tun_req_pick = pick_kind == PICK_TUNNEL_REQ;
-  assign tun_rsp_pick = pick_kind == PICK_TUNNEL_RSP;
+  assign o_tun_req_pop = pick_kind == PICK_TUNNEL_REQ;
+  assign o_tun_rsp_pop = pick_kind == PICK_TUNNEL_RSP;
 
   always_comb begin
     pick_entry = '0;
@@ -494,25 +495,26 @@ module bl_sched #(
     entry1_r.pool = pool1_r;
   end
 
-  // A picked tunnel segment stays offered by bl_tunnel, unchanged, until the
-  // transmitter takes it, so its bytes pass straight through to the grant.
-  assign o_tun_req_held = (valid0_r && entry0_r.channel == CH_TUNNEL_REQ)
-      || (valid1_r && entry1_r.channel == CH_TUNNEL_REQ);
-  assign o_tun_req_pop = take && !i_flush && entry0_r.channel == CH_TUNNEL_REQ;
-  assign o_tun_rsp_pop = take && !i_flush && entry0_r.channel == CH_TUNNEL_RSP;
+  // only the bytes a tunnel segment can hold are kept
+  bl_clock_gate u_tunnel_data_gate (
+    .i_clk    (i_clk),
+    .i_en     (o_tun_req_pop || o_tun_rsp_pop),
+    .i_test_en(1'b0),
+    .o_gclk   (tunnel_data_clk)
+  );
+
+  // the transmitter writes only a segment's own length, so the bytes past the
+  // longest response load from the request alone
+  always_ff @(posedge tunnel_data_clk) begin
+    tunnel_data_r[SHARED_WIDTH-1:0] <= o_tun_rsp_pop ? i_tun_rsp_data[SHARED_WIDTH-1:0]
+        : i_tun_req_data[SHARED_WIDTH-1:0];
+    tunnel_data_r[HELD_WIDTH-1:SHARED_WIDTH] <= i_tun_req_data[HELD_WIDTH-1:SHARED_WIDTH];
+  end
 
   assign o_grant_valid = valid0_r;
   assign o_grant_word = entry0_r.word;
   assign o_grant_discard = entry0_r.discard;
-
-  // the transmitter writes only a segment's own length, so the bytes past the
-  // longest response come from the request alone
-  always_comb begin
-    o_grant_data = i_tun_req_data;
-    if (entry0_r.channel == CH_TUNNEL_RSP) begin
-      o_grant_data[SHARED_WIDTH-1:0] = i_tun_rsp_data[SHARED_WIDTH-1:0];
-    end
-  end
+  assign o_grant_data = TUNNEL_SEG_WIDTH'(tunnel_data_r);
 
   always_comb begin
     o_grant_hdr = '0;
@@ -535,12 +537,13 @@ module bl_sched #(
 
   assign o_busy = busy_r;
 
-  // the upper response bytes are never part of a segment
+  // the upper tunnel bytes are never part of a segment
   logic unused_data;
-  assign unused_data = ^i_tun_rsp_data[TUNNEL_SEG_WIDTH-1:SHARED_WIDTH];
+  assign unused_data = ^{i_tun_req_data[TUNNEL_SEG_WIDTH-1:HELD_WIDTH],
+                         i_tun_rsp_data[TUNNEL_SEG_WIDTH-1:SHARED_WIDTH]};
 
-  if (TUNNEL_RSP_LEN >= TUNNEL_REQ_LEN) begin : g_length_check
-    $error("bl_sched: the grant data select assumes requests longer than responses");
+  if (TUNNEL_RSP_LEN >= TUNNEL_REQ_LEN) begin : g_held_check
+    $error("bl_sched: the tunnel data register assumes requests longer than responses");
   end
 
 `ifndef SYNTHESIS
@@ -571,8 +574,8 @@ module bl_sched #(
       if (credited_pick && !use_pool) begin
         check_reserved_r[chosen_index] <= check_reserved_r[chosen_index] + 1'b1;
       end
-      check_req_r <= check_req_r + CHECK_WIDTH'(tun_req_pick);
-      check_rsp_r <= check_rsp_r + CHECK_WIDTH'(tun_rsp_pick);
+      check_req_r <= check_req_r + CHECK_WIDTH'(o_tun_req_pop);
+      check_rsp_r <= check_rsp_r + CHECK_WIDTH'(o_tun_rsp_pop);
     end
   end
 
@@ -603,10 +606,10 @@ module bl_sched #(
   )'(i_peer_limits.pool));
   a_req_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tun_req_pick |-> check_used_req < CHECK_WIDTH'(i_peer_limits.tunnel_req_depth));
+    o_tun_req_pop |-> check_used_req < CHECK_WIDTH'(i_peer_limits.tunnel_req_depth));
   a_rsp_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tun_rsp_pick |-> check_used_rsp < CHECK_WIDTH'(i_peer_limits.tunnel_rsp_depth));
+    o_tun_rsp_pop |-> check_used_rsp < CHECK_WIDTH'(i_peer_limits.tunnel_rsp_depth));
   a_pool_total :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     i_link_active |-> check_pool_total <= $bits(
@@ -617,22 +620,18 @@ module bl_sched #(
 
   // pops and picks
   logic [NUM_CHANNELS+1:0] check_pops;
-  assign check_pops = {o_desc_pop, tun_req_pick, tun_rsp_pick};
+  assign check_pops = {o_desc_pop, o_tun_req_pop, o_tun_rsp_pop};
 
   a_pop_valid :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_desc_pop & ~i_desc_valid) == '0);
   a_pop_onehot :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) $onehot0(check_pops));
-  a_req_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tun_req_pick |-> i_tun_req_valid && TUNNEL_EN && i_tun_req_len <= SEG_LEN_WIDTH'(TUNNEL_REQ_LEN));
-  a_rsp_pick :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    tun_rsp_pick |-> i_tun_rsp_valid && TUNNEL_EN && i_tun_rsp_len <= SEG_LEN_WIDTH'(TUNNEL_RSP_LEN));
   a_req_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tun_req_pop |-> i_tun_req_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tun_req_pop |-> i_tun_req_valid && TUNNEL_EN && i_tun_req_len <= SEG_LEN_WIDTH'(HELD_BYTES));
   a_rsp_pop :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) o_tun_rsp_pop |-> i_tun_rsp_valid);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_tun_rsp_pop |-> i_tun_rsp_valid && TUNNEL_EN && i_tun_rsp_len <= SEG_LEN_WIDTH'(TUNNEL_RSP_LEN));
   a_link_active :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     (pick_kind != PICK_NONE && pick_kind != PICK_DISCARD) |-> i_link_active);
@@ -656,19 +655,10 @@ module bl_sched #(
     check_data_r  <= o_grant_data;
   end
 
-  // only the bytes of the held segment's own length are defined
-  logic [TUNNEL_SEG_WIDTH-1:0] check_data_mask;
-
-  always_comb begin
-    for (int i = 0; i < TUNNEL_SEG_WIDTH; i++) begin
-      check_data_mask[i] = 32'(i / 8) < 32'(entry0_r.length);
-    end
-  end
-
   a_grant_hold :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     check_hold_r |-> o_grant_valid && entry0_r == check_entry_r
-      && (!entry0_r.channel[4] || ((o_grant_data ^ check_data_r) & check_data_mask) == '0));
+      && (!entry0_r.channel[4] || o_grant_data == check_data_r));
   a_pick_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (pick_kind != PICK_NONE) |-> !valid1_r);
   a_entry_order :

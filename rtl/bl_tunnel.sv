@@ -62,7 +62,6 @@ module bl_tunnel #(
     output logic                  [   bl_pkg::SEG_LEN_WIDTH-1:0] o_tun_req_len,
     output logic                  [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_tun_req_data,
     input  logic                                                 i_tun_req_pop,
-    input  logic                                                 i_tun_req_held,
     output logic                                                 o_tun_rsp_valid,
     output logic                  [   bl_pkg::SEG_LEN_WIDTH-1:0] o_tun_rsp_len,
     output logic                  [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_tun_rsp_data,
@@ -208,7 +207,6 @@ module bl_tunnel #(
         .o_req_len       (o_tun_req_len),
         .o_req_data      (o_tun_req_data),
         .i_req_pop       (i_tun_req_pop),
-        .i_req_held      (i_tun_req_held),
         .i_rsp_valid     (rsp_in),
         .i_rsp_data      (i_tun_seg_data),
         .o_credit_rsp    (o_credit_rsp),
@@ -333,9 +331,9 @@ module bl_tunnel #(
     assign unused_tunnel = ^{i_s_axil_awaddr, i_s_axil_awprot, i_s_axil_wdata, i_s_axil_wstrb,
                              i_s_axil_araddr, i_s_axil_arprot, i_m_axil_awready, i_m_axil_wready,
                              i_m_axil_bvalid, i_m_axil_bresp, i_m_axil_arready, i_m_axil_rvalid,
-                             i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop, i_tun_req_held,
-                             i_tun_rsp_pop, i_tun_seg_valid, i_tun_seg_hdr, i_tun_seg_data,
-                             i_link_active, i_flush};
+                             i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop, i_tun_rsp_pop,
+                             i_tun_seg_valid, i_tun_seg_hdr, i_tun_seg_data, i_link_active,
+                             i_flush};
 
   end
 

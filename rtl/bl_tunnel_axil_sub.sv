@@ -32,7 +32,6 @@ module bl_tunnel_axil_sub #(
     output logic [   bl_pkg::SEG_LEN_WIDTH-1:0] o_req_len,
     output logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_req_data,
     input  logic                                i_req_pop,
-    input  logic                                i_req_held,
 
     input logic                                i_rsp_valid,
     input logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_rsp_data,
@@ -389,12 +388,10 @@ module bl_tunnel_axil_sub #(
       && rsp_tag == match_r && rsp_write == match_write;
   assign rsp_stale = i_rsp_valid && !rsp_hit;
 
-  // A request that the scheduler holds, or pops in its last cycle, counts as
-  // sent and expires once it has left. The scheduler has spent its credit, so it
-  // can no longer be withdrawn.
+  // a request popped in its last cycle counts as sent and expires one cycle later
   assign overdue = clock_r - match_deadline;
   assign expire = outstanding && !overdue[CLOCK_WIDTH-1] && !rsp_hit && !flush_all
-      && !(!pending && (pop || i_req_held));
+      && !(!pending && pop);
   assign withdraw = expire && !pending;
 
   always_comb begin
@@ -502,14 +499,6 @@ module bl_tunnel_axil_sub #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req_pop |-> o_req_valid)
   else $error("bl_tunnel_axil_sub: request popped while none is offered");
 
-  a_held_stable :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    i_req_held && !i_req_pop && !i_flush |=> o_req_valid && $stable(
-      o_req_data
-  ) && $stable(
-      o_req_len
-  ))
-  else $error("bl_tunnel_axil_sub: held request withdrawn or changed");
 
   a_one_result :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !(enq && rsp_hit))
