@@ -30,10 +30,12 @@ With ``TIME_EN`` set, reads of ``FRAME_PERIOD``, ``PULSE_OFFSET``,
 ``ASYM_CORRECTION``, ``TIME_OFFSET_LO`` and ``TIME_OFFSET_HI`` are taken
 from the operand select of ``bl_tunnel_time`` (``o_time_read``,
 ``o_time_field``, ``i_time_ready``, ``i_time_data``), so these values pass
-through no select of their own here. The select is free except in the 19
-cycles after a good TIME flit. A read whose setup phase meets a busy select
-waits until the select is free and completes in the cycle after, so it has
-up to 19 wait states while good TIME flits arrive at least 19 cycles apart.
+through no select of their own here. The setup phase registers the request
+and the field, which keeps the APB inputs off the time unit's adder. The
+select is free except in the 19 cycles after a good TIME flit, and the read
+data is taken in the first free cycle of the access phase. Such a read
+therefore has one wait state, and up to 20 while good TIME flits arrive at
+least 19 cycles apart.
 
 PREADY is low while ``i_rst_n`` is low and after reset until an access
 arrives. An access whose setup phase falls in the first cycle after reset is

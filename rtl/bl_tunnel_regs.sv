@@ -120,6 +120,7 @@ module bl_tunnel_regs #(
   logic [1:0] rate_strb_r;
   logic rate_answer;
   logic time_wait_r;
+  logic [2:0] time_field_r;
   logic time_start;
   logic time_answer;
   logic commit;
@@ -229,39 +230,42 @@ module bl_tunnel_regs #(
   assign rate_start = setup && aligned && sel_rate && channel_present;
   assign rate_answer = rate_busy_r && i_rate_wr_done;
 
-  // Time registers are read through the operand select of the time unit,
-  // which is free except while it works on a TIME flit.
+  // Time registers are read through the operand select of the time unit, which
+  // is free except while it works on a TIME flit. The request and field are
+  // registered to keep the APB inputs off the time unit's adder.
   logic sel_time;
+  logic [2:0] time_field;
 
   always_comb begin
-    sel_time = 1'b0;
-    o_time_field = '0;
+    sel_time   = 1'b0;
+    time_field = '0;
     unique case (index)
       IDX_FRAME_PERIOD: sel_time = 1'b1;
       IDX_PULSE_OFFSET: begin
-        sel_time = 1'b1;
-        o_time_field = 3'd1;
+        sel_time   = 1'b1;
+        time_field = 3'd1;
       end
       IDX_ASYM_CORRECTION: begin
-        sel_time = 1'b1;
-        o_time_field = 3'd2;
+        sel_time   = 1'b1;
+        time_field = 3'd2;
       end
       IDX_TIME_OFFSET_LO: begin
-        sel_time = 1'b1;
-        o_time_field = 3'd3;
+        sel_time   = 1'b1;
+        time_field = 3'd3;
       end
       IDX_TIME_OFFSET_HI: begin
-        sel_time = 1'b1;
-        o_time_field = 3'd4;
+        sel_time   = 1'b1;
+        time_field = 3'd4;
       end
       default: ;
     endcase
     sel_time = sel_time && TIME_EN && aligned && !i_apb_pwrite;
   end
 
-  assign o_time_read = sel_time && (setup || time_wait_r);
-  assign time_start  = setup && sel_time && !i_time_ready;
-  assign time_answer = time_wait_r && i_time_ready;
+  assign o_time_read  = time_wait_r;
+  assign o_time_field = time_field_r;
+  assign time_start   = setup && sel_time;
+  assign time_answer  = time_wait_r && i_time_ready;
 
   // read data
   logic [DATA_WIDTH-1:0] rdata;
@@ -371,6 +375,12 @@ module bl_tunnel_regs #(
       prdata_r <= DATA_WIDTH'(i_rate_old);
     end else begin
       prdata_r <= rdata;
+    end
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (time_start) begin
+      time_field_r <= time_field;
     end
   end
 
