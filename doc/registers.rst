@@ -26,17 +26,6 @@ with PSLVERR set when ``i_rate_wr_ok`` was low. A refusal also sets
 ``IRQ_STATUS`` bit 8 in the cycle of the answer. The number of wait states is
 therefore the scheduler's answer time plus one.
 
-With ``TIME_EN`` set, reads of ``FRAME_PERIOD``, ``PULSE_OFFSET``,
-``ASYM_CORRECTION``, ``TIME_OFFSET_LO`` and ``TIME_OFFSET_HI`` are taken
-from the operand select of ``bl_tunnel_time`` (``o_time_read``,
-``o_time_field``, ``i_time_ready``, ``i_time_data``), so these values pass
-through no select of their own here. The setup phase registers the request
-and the field, which keeps the APB inputs off the time unit's adder. The
-select is free except in the 19 cycles after a good TIME flit, and the read
-data is taken in the first free cycle of the access phase. Such a read
-therefore has one wait state, and up to 20 while good TIME flits arrive at
-least 19 cycles apart.
-
 PREADY is low while ``i_rst_n`` is low and after reset until an access
 arrives. An access whose setup phase falls in the first cycle after reset is
 served normally.
@@ -149,8 +138,8 @@ holds during the access. ``bl_link`` takes the advertised pool from it, so
 the sixteen reservations are never added up in one cycle. It resets to 4
 times ``NUM_CHANNELS``.
 
-Read data comes from one select over the remaining readable fields,
-registered in the setup phase.
+Read data comes from one select over every readable field except
+``RATE[c]``, registered in the setup phase.
 
 ``BUILD.SEQ_WIDTH`` reports ``bl_pkg::SEQ_WIDTH``, because ``bl_tunnel`` has
 no sequence-width parameter. ``LINK_STATUS`` shows ``i_link_state`` and the

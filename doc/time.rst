@@ -41,9 +41,6 @@ and ``CNT_TIME_DROPPED`` stay zero.
    * - ``o_link_delay``, ``o_time_dropped``
      - out
      - ``LINK_DELAY`` and the event for ``CNT_TIME_DROPPED``
-   * - ``i_read``, ``i_read_field``, ``o_read_ready``, ``o_read_data``
-     - in, in, out, out
-     - register read through the second operand select
 
 Sending
 -------
@@ -112,11 +109,7 @@ cycle of ``i_time_valid`` (low 8 bits) plus 14.
 
 The step table picks the two adder operands from eight and fourteen sources
 through one-hot AND-OR selects, which map to fewer cells than index
-multiplexers. While no flit is worked on, the register file borrows the
-second operand select to read ``FRAME_PERIOD``, ``PULSE_OFFSET``,
-``ASYM_CORRECTION`` and both halves of ``o_time_offset`` (``i_read``,
-``i_read_field``), and ``o_read_ready`` is high in every cycle in which the
-select is free. The accumulator, the own measurement, ``o_time_offset`` and
+multiplexers. The accumulator, the own measurement, ``o_time_offset`` and
 ``LINK_DELAY`` are each loaded through a clock gate. The own measurement is
 written whole in step 1, so a TIME flit sent in any cycle carries one
 consistent value.

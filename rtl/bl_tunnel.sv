@@ -114,10 +114,6 @@ module bl_tunnel #(
   logic tunnel_stale;
   logic time_dropped;
   logic [31:0] link_delay;
-  logic time_read;
-  logic [2:0] time_field;
-  logic time_ready;
-  logic [31:0] time_data;
 
   // register file
   bl_tunnel_regs #(
@@ -154,10 +150,7 @@ module bl_tunnel #(
       .i_tunnel_timeout (tunnel_timeout),
       .i_tunnel_stale   (tunnel_stale),
       .i_time_dropped   (time_dropped),
-      .o_time_read      (time_read),
-      .o_time_field     (time_field),
-      .i_time_ready     (time_ready),
-      .i_time_data      (time_data),
+      .i_time_offset    (o_time_offset),
       .i_link_delay     (link_delay),
       .o_err_count      (o_err_count),
       .o_replay_count   (o_replay_count),
@@ -365,11 +358,7 @@ module bl_tunnel #(
         .o_remote_frame_pulse(o_remote_frame_pulse),
         .o_time_offset       (o_time_offset),
         .o_link_delay        (link_delay),
-        .o_time_dropped      (time_dropped),
-        .i_read              (time_read),
-        .i_read_field        (time_field),
-        .o_read_ready        (time_ready),
-        .o_read_data         (time_data)
+        .o_time_dropped      (time_dropped)
     );
 
     // bl_flit_tx stamps the flit itself
@@ -382,13 +371,10 @@ module bl_tunnel #(
     assign o_time_msg = '0;
     assign link_delay = '0;
     assign time_dropped = 1'b0;
-    assign time_ready = 1'b1;
-    assign time_data = '0;
 
     logic unused_time;
     assign unused_time = ^{i_time, i_frame_pulse, i_time_sent, i_time_stamp, i_time_valid,
-                           i_time_rx_msg, i_time_capture, i_init_valid, time_read,
-                           time_field};
+                           i_time_rx_msg, i_time_capture, i_init_valid};
   end
 
   logic unused_pprot;

@@ -29,17 +29,14 @@ module bl_tunnel_regs #(
     input logic [bl_pkg::RATE_WIDTH-1:0] i_rate_old,
     input logic [bl_pkg::RATE_SUM_WIDTH-1:0] i_rate_sum,
 
-    input  bl_pkg::link_state_e        i_link_state,
-    input  bl_pkg::limits_t            i_peer_limits,
-    input  bl_pkg::events_t            i_events,
-    input  logic                       i_tunnel_timeout,
-    input  logic                       i_tunnel_stale,
-    input  logic                       i_time_dropped,
-    output logic                       o_time_read,
-    output logic                [ 2:0] o_time_field,
-    input  logic                       i_time_ready,
-    input  logic                [31:0] i_time_data,
-    input  logic                [31:0] i_link_delay,
+    input bl_pkg::link_state_e                          i_link_state,
+    input bl_pkg::limits_t                              i_peer_limits,
+    input bl_pkg::events_t                              i_events,
+    input logic                                         i_tunnel_timeout,
+    input logic                                         i_tunnel_stale,
+    input logic                                         i_time_dropped,
+    input logic                [bl_pkg::TIME_WIDTH-1:0] i_time_offset,
+    input logic                [                  31:0] i_link_delay,
 
     output logic [15:0] o_err_count,
     output logic [15:0] o_replay_count,
@@ -119,10 +116,6 @@ module bl_tunnel_regs #(
   logic [RATE_WIDTH-1:0] rate_value_r;
   logic [1:0] rate_strb_r;
   logic rate_answer;
-  logic time_wait_r;
-  logic [2:0] time_field_r;
-  logic time_start;
-  logic time_answer;
   logic commit;
 
   assign setup  = i_apb_psel && !i_apb_penable;
@@ -230,43 +223,6 @@ module bl_tunnel_regs #(
   assign rate_start = setup && aligned && sel_rate && channel_present;
   assign rate_answer = rate_busy_r && i_rate_wr_done;
 
-  // Time registers are read through the operand select of the time unit, which
-  // is free except while it works on a TIME flit. The request and field are
-  // registered to keep the APB inputs off the time unit's adder.
-  logic sel_time;
-  logic [2:0] time_field;
-
-  always_comb begin
-    sel_time   = 1'b0;
-    time_field = '0;
-    unique case (index)
-      IDX_FRAME_PERIOD: sel_time = 1'b1;
-      IDX_PULSE_OFFSET: begin
-        sel_time   = 1'b1;
-        time_field = 3'd1;
-      end
-      IDX_ASYM_CORRECTION: begin
-        sel_time   = 1'b1;
-        time_field = 3'd2;
-      end
-      IDX_TIME_OFFSET_LO: begin
-        sel_time   = 1'b1;
-        time_field = 3'd3;
-      end
-      IDX_TIME_OFFSET_HI: begin
-        sel_time   = 1'b1;
-        time_field = 3'd4;
-      end
-      default: ;
-    endcase
-    sel_time = sel_time && TIME_EN && aligned && !i_apb_pwrite;
-  end
-
-  assign o_time_read  = time_wait_r;
-  assign o_time_field = time_field_r;
-  assign time_start   = setup && sel_time;
-  assign time_answer  = time_wait_r && i_time_ready;
-
   // read data
   logic [DATA_WIDTH-1:0] rdata;
 
@@ -300,11 +256,11 @@ module bl_tunnel_regs #(
         rdata[31:16] = lp_delay;
       end
       IDX_TUNNEL_TIMEOUT: rdata[15:0] = tunnel_timeout;
-      IDX_FRAME_PERIOD: rdata = TIME_EN ? i_time_data : frame_period;
-      IDX_PULSE_OFFSET: rdata = TIME_EN ? i_time_data : pulse_offset;
-      IDX_ASYM_CORRECTION: rdata = TIME_EN ? i_time_data : asym_correction;
-      IDX_TIME_OFFSET_LO: rdata = TIME_EN ? i_time_data : '0;
-      IDX_TIME_OFFSET_HI: rdata = TIME_EN ? i_time_data : '0;
+      IDX_FRAME_PERIOD: rdata = frame_period;
+      IDX_PULSE_OFFSET: rdata = pulse_offset;
+      IDX_ASYM_CORRECTION: rdata = asym_correction;
+      IDX_TIME_OFFSET_LO: rdata = i_time_offset[31:0];
+      IDX_TIME_OFFSET_HI: rdata = i_time_offset[63:32];
       IDX_LINK_DELAY: rdata = i_link_delay;
       default: begin
         if (sel_reserve) begin
@@ -323,7 +279,6 @@ module bl_tunnel_regs #(
       pslverr_r <= 1'b0;
       rate_busy_r <= 1'b0;
       rate_wr_r <= 1'b0;
-      time_wait_r <= 1'b0;
     end else begin
       rate_wr_r <= rate_start;
       if (access && pready_r) begin
@@ -335,15 +290,8 @@ module bl_tunnel_regs #(
           pready_r <= 1'b1;
           pslverr_r <= !i_rate_wr_ok;
         end
-      end else if (time_wait_r) begin
-        if (i_time_ready) begin
-          time_wait_r <= 1'b0;
-          pready_r <= 1'b1;
-        end
       end else if (rate_start) begin
         rate_busy_r <= 1'b1;
-      end else if (time_start) begin
-        time_wait_r <= 1'b1;
       end else if (setup) begin
         pready_r  <= 1'b1;
         pslverr_r <= !defined || (i_apb_pwrite && write_refused);
@@ -356,7 +304,7 @@ module bl_tunnel_regs #(
 
   bl_clock_gate u_setup_gate (
       .i_clk    (i_clk),
-      .i_en     (setup || rate_answer || time_answer),
+      .i_en     (setup || rate_answer),
       .i_test_en(1'b0),
       .o_gclk   (setup_gclk)
   );
@@ -375,12 +323,6 @@ module bl_tunnel_regs #(
       prdata_r <= DATA_WIDTH'(i_rate_old);
     end else begin
       prdata_r <= rdata;
-    end
-  end
-
-  always_ff @(posedge i_clk) begin
-    if (time_start) begin
-      time_field_r <= time_field;
     end
   end
 

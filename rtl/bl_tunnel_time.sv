@@ -20,12 +20,7 @@ module bl_tunnel_time (
     output logic                          o_remote_frame_pulse,
     output logic [bl_pkg::TIME_WIDTH-1:0] o_time_offset,
     output logic [                  31:0] o_link_delay,
-    output logic                          o_time_dropped,
-
-    input  logic        i_read,
-    input  logic [ 2:0] i_read_field,
-    output logic        o_read_ready,
-    output logic [31:0] o_read_data
+    output logic                          o_time_dropped
 );
 
   import bl_pkg::*;
@@ -200,21 +195,6 @@ module bl_tunnel_time (
     end
   end
 
-  // register reads borrow the operand select while no flit is worked on
-  y_source_e read_source;
-
-  always_comb begin
-    unique case (i_read_field)
-      3'd1: read_source = Y_PULSE;
-      3'd2: read_source = Y_ASYM;
-      3'd3: read_source = Y_OFFSET_LO;
-      3'd4: read_source = Y_OFFSET_HI;
-      default: read_source = Y_PERIOD;
-    endcase
-  end
-
-  assign o_read_ready = !run;
-
   // step table
   logic carry_r;
   x_source_e x_source;
@@ -312,9 +292,6 @@ module bl_tunnel_time (
       default: begin
       end
     endcase
-    if (!run && i_read) begin
-      y_source = read_source;
-    end
   end
 
   // The stamp minus the capture is taken without the carry in, which gives the
@@ -386,8 +363,6 @@ module bl_tunnel_time (
       y = y | (y_leaf[k] & {HALF{y_select[k]}});
     end
   end
-
-  assign o_read_data = y;
 
   assign sum = {1'b0, x} + {1'b0, y ^ {HALF{subtract}}} + (HALF + 1)'(carry_in);
 
