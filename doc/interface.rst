@@ -635,7 +635,10 @@ flit are kept. No pulse is raised before the first offset is known. A series
 whose first target lies 2^33 cycles or more from the local time is ignored.
 ``FRAME_PERIOD`` must be at least 2. A good TIME flit that arrives within 19
 cycles of the previous one replaces it before the previous one has updated
-every output, so far frame pulses should be at least 19 cycles apart.
+every output, so far frame pulses should be at least 19 cycles apart. A good
+INIT flit within those 19 cycles ends the updates of the TIME flit in the
+same way. Neither a TIME flit cut short like this nor the next good TIME flit
+is checked for a drop.
 
 A TIME flit with a bad CRC is dropped. A good TIME flit whose frame time is
 more than 1.5 x ``FRAME_PERIOD`` after that of the previous good TIME flit,
