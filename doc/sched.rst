@@ -478,23 +478,22 @@ write value rather than inside each gated register.
      - 798
 
 The ASAP7 count of the unit alone is sensitive to small recodings. With the
-clear of the channel table and of the rate registers moved into or out of
-the gated registers, one or both at a time, it ranged from 4,126 to 4,617,
-while the generic count was 5,012 with both clears inside and with both
-outside. Differences of a few hundred ASAP7 cells between versions are
-therefore not significant. The one robust change since the first rework is
-that 40 bits of tunnel data no longer pass through a select. The last column
-adds the register read of ``RATE``, which costs the 13-bit strobe merge and
-the 13-bit register of the old rate here and removes a 16-way select of 208
-bits from ``bl_tunnel_regs`` (2,869 to 2,448 generic cells there). Its ASAP7
-rise here is within the swing described above, as the generic count shows. The unit stays
-above the 2,000 cells planned for it. The
-flip-flops that the ports and the protocol need set the floor: 208 rate bits,
-88 tunnel data bits, 272 channel table bits (4-bit reserved and 7-bit pool
-counts and the 6-bit carry of 16 channels), 48 output stage bits and 32 credit
-flags. Without the carry, which is what makes the scheduler deficit
-round-robin rather than weighted round-robin, the unit would be about 240
-cells smaller.
+clear of the channel table and of the rate registers moved into or out of the
+gated registers, one or both at a time, it ranged from 4,126 to 4,617, while
+the generic count was 5,012 with both clears inside and with both outside.
+Differences of a few hundred ASAP7 cells between versions are therefore not
+significant. The one robust change since the first rework is that 40 bits of
+tunnel data no longer pass through a select. The last column adds the register
+read of ``RATE``, which costs the 13-bit strobe merge and the 13-bit register
+of the old rate here and removes a 16-way select of 208 bits from
+``bl_tunnel_regs`` (2,869 to 2,448 generic cells there). Its ASAP7 rise here
+is within the swing described above, as the generic count shows. The unit
+stays above the 2,000 cells planned for it. The flip-flops that the ports and
+the protocol need set the floor: 208 rate bits, 88 tunnel data bits, 272
+channel table bits (4-bit reserved and 7-bit pool counts and the 6-bit carry
+of 16 channels), 48 output stage bits and 32 credit flags. Without the carry,
+which is what makes the scheduler deficit round-robin rather than weighted
+round-robin, the unit would be about 240 cells smaller.
 
 OpenSTA was run on a netlist of the first rework, from the stock synthesis
 step on the unit alone, at the slow corner (RVT, SS) with ideal clocks and
