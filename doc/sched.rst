@@ -79,15 +79,16 @@ Ports
    * - ``i_flush``
      - in
      - peer reset or link restart, see `Flush`_
-   * - ``i_rate_wr``, ``i_rate_wr_channel``, ``i_rate_wr_value``
+   * - ``i_rate_wr``, ``i_rate_wr_channel``, ``i_rate_wr_value``,
+       ``i_rate_wr_strb``
      - in
-     - ``RATE`` write request, see `Admission`_
-   * - ``o_rate_wr_done``, ``o_rate_wr_ok``
+     - ``RATE`` access, a read having both strobes clear, see `Admission`_
+   * - ``o_rate_wr_done``, ``o_rate_wr_ok``, ``o_rate_old``
      - out
-     - result of the write
-   * - ``o_rate``, ``o_rate_sum``
+     - result of the access and the rate it found
+   * - ``o_rate_sum``
      - out
-     - the rate registers and their sum
+     - sum of the rate registers
    * - ``o_busy``
      - out
      - registered, high while a descriptor or tunnel segment waits or the
@@ -299,15 +300,20 @@ taken before the flush.
 Admission
 ---------
 
-A ``RATE`` write arrives as a pulse on ``i_rate_wr`` with the channel and the
-value, which must stay stable until ``o_rate_wr_done``. The check takes the
-first cycle after the request in which the stage does not book a grant, at
-most two cycles after it, and reads the old rate through the stage select.
-The new sum (old sum - old rate + new rate) is compared with ``RATE_CAP``
-(5,734). If it fits, the rate register and the sum are written. ``o_rate_wr_done`` pulses two or three cycles after
-the request, with ``o_rate_wr_ok`` showing the result. A refused write, or a
-write to a channel at or above ``NUM_CHANNELS``, changes nothing. A new write
-must not arrive before the previous one is answered.
+A ``RATE`` access arrives as a pulse on ``i_rate_wr`` with the channel, the
+value and two byte strobes, which must stay stable until ``o_rate_wr_done``.
+The check takes the first cycle after the request in which the stage does not
+book a grant, at most two cycles after it, and reads the old rate through the
+stage select. The strobed bytes of the value are merged with the old rate,
+and the new sum (old sum - old rate + merged rate) is compared with
+``RATE_CAP`` (5,734). If it fits, the rate register and the sum are written.
+``o_rate_wr_done`` pulses two or three cycles after the request, with
+``o_rate_wr_ok`` showing the result and ``o_rate_old`` the rate found. An
+access with both strobes clear is how the register file reads a rate. It
+rewrites the same value and always passes. A refused write, or a write to a
+channel at or above ``NUM_CHANNELS``, changes nothing. A new access must not
+arrive before the previous one is answered. This one select is the only
+read path of the rate registers.
 
 .. list-table::
    :header-rows: 1
@@ -315,9 +321,10 @@ must not arrive before the previous one is answered.
    * - signal
      - reset
      - meaning
-   * - ``o_rate[c]``
-     - 0
-     - programmed rate of channel ``c`` in bytes per 256 cycles, registered
+   * - ``o_rate_old``
+     - none
+     - rate of the accessed channel before the access, valid with
+       ``o_rate_wr_done``
    * - ``o_rate_sum``
      - 0
      - sum of all rates, registered, never above 5,734
@@ -326,7 +333,7 @@ must not arrive before the previous one is answered.
      - pulse two or three cycles after ``i_rate_wr``
    * - ``o_rate_wr_ok``
      - 0
-     - result of the last write, valid with ``o_rate_wr_done``
+     - result of the last access, valid with ``o_rate_wr_done``
 
 Assertions
 ----------
@@ -452,34 +459,41 @@ write value rather than inside each gated register.
    * - measure
      - first version
      - first rework
+     - second rework
      - now
    * - generic cells (``make cells``)
      - 9,385
      - 5,042
      - 5,012
+     - 5,052
    * - ASAP7 cells (``make cells MAP=asap7``)
      - 9,102 (full ``make synth``)
      - 4,494
      - 4,126
+     - 4,484
    * - flip-flops
      - 1,245
      - 785
      - 785
+     - 798
 
 The ASAP7 count of the unit alone is sensitive to small recodings. With the
-clear of the channel table and of the rate registers moved into or out of
-the gated registers, one or both at a time, it ranged from 4,126 to 4,617,
-while the generic count was 5,012 with both clears inside and with both
-outside. Differences of a few hundred ASAP7 cells between versions are
-therefore not significant. The one robust change since the first rework is
-that 40 bits of tunnel data no longer pass through a select. The unit stays
-above the 2,000 cells planned for it. The
-flip-flops that the ports and the protocol need set the floor: 208 rate bits,
-88 tunnel data bits, 272 channel table bits (4-bit reserved and 7-bit pool
-counts and the 6-bit carry of 16 channels), 48 output stage bits and 32 credit
-flags. Without the carry, which is what makes the scheduler deficit
-round-robin rather than weighted round-robin, the unit would be about 240
-cells smaller.
+clear of the channel table and of the rate registers moved into or out of the
+gated registers, one or both at a time, it ranged from 4,126 to 4,617, while
+the generic count was 5,012 with both clears inside and with both outside.
+Differences of a few hundred ASAP7 cells between versions are therefore not
+significant. The one robust change since the first rework is that 40 bits of
+tunnel data no longer pass through a select. The last column adds the register
+read of ``RATE``, which costs the 13-bit strobe merge and the 13-bit register
+of the old rate here and removes a 16-way select of 208 bits from
+``bl_tunnel_regs`` (2,869 to 2,448 generic cells there). Its ASAP7 rise here
+is within the swing described above, as the generic count shows. The unit
+stays above the 2,000 cells planned for it. The flip-flops that the ports and
+the protocol need set the floor: 208 rate bits, 88 tunnel data bits, 272
+channel table bits (4-bit reserved and 7-bit pool counts and the 6-bit carry
+of 16 channels), 48 output stage bits and 32 credit flags. Without the carry,
+which is what makes the scheduler deficit round-robin rather than weighted
+round-robin, the unit would be about 240 cells smaller.
 
 OpenSTA was run on a netlist of the first rework, from the stock synthesis
 step on the unit alone, at the slow corner (RVT, SS) with ideal clocks and

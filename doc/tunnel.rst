@@ -89,10 +89,11 @@ The entries at send, match and head are read through one-hot AND-OR selects
 decoded from the low pointer bits. The manager side reads its queue head and
 its head response slot the same way.
 
-The entry at head is moved into the B or R output register when that
-register is empty or being taken, so B and R are both registered. Both
-output registers are clock-gated. A response
-that arrives at an idle table reaches BVALID or RVALID two cycles later.
+B and R are driven from the entry at head through its select, and head
+moves on when the response is taken. Nothing writes the head entry while it
+waits, so the payload is stable without output registers. BVALID and RVALID
+come from the pointer registers. A response that arrives at an idle table
+reaches BVALID or RVALID one cycle later.
 
 ``i_flush`` moves match and send to tail, which ends every queued access with
 its preset SLVERR. While the peer is known to have no tunnel the same happens
@@ -137,7 +138,7 @@ Timing
    * - last of AW and W (or AR) accepted to ``o_tun_req_valid``
      - 2, or 3 when a response completes an access in the queueing cycle
    * - response segment received to BVALID or RVALID, idle table
-     - 2
+     - 1
    * - request segment received to AWVALID or ARVALID, idle port
      - 2
    * - B or R taken on the manager port to ``o_tun_rsp_valid``

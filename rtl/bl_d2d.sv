@@ -247,9 +247,10 @@ module bl_d2d #(
   logic rate_wr;
   logic [$clog2(MAX_CHANNELS)-1:0] rate_wr_channel;
   logic [RATE_WIDTH-1:0] rate_wr_value;
+  logic [1:0] rate_wr_strb;
   logic rate_wr_done;
   logic rate_wr_ok;
-  logic [NUM_CHANNELS-1:0][RATE_WIDTH-1:0] rate;
+  logic [RATE_WIDTH-1:0] rate_old;
   logic [RATE_SUM_WIDTH-1:0] rate_sum;
   events_t events;
   logic crc_error;
@@ -411,9 +412,10 @@ module bl_d2d #(
     .i_rate_wr         (rate_wr),
     .i_rate_wr_channel (rate_wr_channel),
     .i_rate_wr_value   (rate_wr_value),
+    .i_rate_wr_strb    (rate_wr_strb),
     .o_rate_wr_done    (rate_wr_done),
     .o_rate_wr_ok      (rate_wr_ok),
-    .o_rate            (rate),
+    .o_rate_old        (rate_old),
     .o_rate_sum        (rate_sum),
     .o_busy            (sched_busy)
   );
@@ -666,15 +668,17 @@ module bl_d2d #(
     .i_time_valid       (time_rx_valid),
     .i_time_rx_msg      (time_rx_msg),
     .i_time_capture     (time_capture),
+    .i_init_valid       (rx_init_valid),
     .o_cfg              (cfg),
     .o_retrain_req      (retrain_req),
     .o_restart_req      (restart_req),
     .o_rate_wr          (rate_wr),
     .o_rate_wr_channel  (rate_wr_channel),
     .o_rate_wr_value    (rate_wr_value),
+    .o_rate_wr_strb     (rate_wr_strb),
     .i_rate_wr_done     (rate_wr_done),
     .i_rate_wr_ok       (rate_wr_ok),
-    .i_rate             (rate),
+    .i_rate_old         (rate_old),
     .i_rate_sum         (rate_sum),
     .i_link_state       (link_state),
     .i_link_active      (link_active),

@@ -36,9 +36,10 @@ module bl_sched #(
   input  logic                                                            i_rate_wr,
   input  logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0]                         i_rate_wr_channel,
   input  logic [          bl_pkg::RATE_WIDTH-1:0]                         i_rate_wr_value,
+  input  logic [                             1:0]                         i_rate_wr_strb,
   output logic                                                            o_rate_wr_done,
   output logic                                                            o_rate_wr_ok,
-  output logic [                NUM_CHANNELS-1:0][bl_pkg::RATE_WIDTH-1:0] o_rate,
+  output logic [          bl_pkg::RATE_WIDTH-1:0]                         o_rate_old,
   output logic [      bl_pkg::RATE_SUM_WIDTH-1:0]                         o_rate_sum,
 
   output logic o_busy
@@ -171,9 +172,10 @@ module bl_sched #(
     .i_rate_wr        (i_rate_wr),
     .i_rate_wr_channel(i_rate_wr_channel),
     .i_rate_wr_value  (i_rate_wr_value),
+    .i_rate_wr_strb   (i_rate_wr_strb),
     .o_rate_wr_done   (o_rate_wr_done),
     .o_rate_wr_ok     (o_rate_wr_ok),
-    .o_rate           (o_rate),
+    .o_rate_old       (o_rate_old),
     .o_rate_sum       (o_rate_sum),
     .o_rated          (rated),
     .o_write_wait     (write_wait),
