@@ -269,13 +269,15 @@ A good TIME flit pulses ``o_time_valid``. ``o_time_msg`` holds the frame
 time (bytes 0 to 7), the transmit stamp (8 to 15), the measurement (16 to
 23) and the measurement valid bit (byte 24 bit 0), all little-endian.
 ``o_time_capture`` is the value of ``i_time`` in the cycle beat 0 of that
-flit was sampled, and it holds until the next good TIME flit. A TIME flit
-with a bad CRC produces no ``o_time_valid``.
+flit was sampled. Both are registered together when the flit is found good
+and hold until the next good TIME flit, because the time unit reads them
+through its 19 steps. A TIME flit with a bad CRC produces no
+``o_time_valid``.
 
-The INIT and TIME fields are read from the flit register, which still holds
-the flit in the cycle of its pulse because the next beat 1 cannot come
-before that cycle. They are valid only in that cycle, and the consumers must
-sample them with the pulse (``a_message_held``).
+The INIT fields are read from the flit register, which still holds the flit
+in the cycle of its pulse because the next beat 1 cannot come before that
+cycle. They are valid only in that cycle, and the consumers must sample them
+with the pulse (``a_message_held``).
 
 Flush
 -----

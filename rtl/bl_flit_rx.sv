@@ -47,6 +47,7 @@ module bl_flit_rx #(
 
   import bl_pkg::*;
 
+  localparam int unsigned TIME_MSG_WIDTH = 3 * TIME_WIDTH + 1;
   localparam logic [31:0] CRC_RESIDUE = 32'hDEBB20E3;
   localparam int unsigned HDR_WIDTH = $bits(flit_hdr_t);
   localparam int unsigned KIND_WIDTH = $bits(flit_kind_e);
@@ -74,6 +75,7 @@ module bl_flit_rx #(
   /* verilator lint_on UNUSEDSIGNAL */
   logic [PAYLOAD_LO_WIDTH-1:0] beat0_payload_r;
   logic [FLIT_PAYLOAD_WIDTH-1:0] flit_r;
+  logic [TIME_MSG_WIDTH-1:0] time_msg_r;
   logic [TIME_WIDTH-1:0] time_r;
   logic [31:0] crc_seed;
   logic [31:0] crc_next;
@@ -284,8 +286,10 @@ module bl_flit_rx #(
     .o_gclk   (capture_gclk)
   );
 
+  // the message stays for the time unit's steps, while flit_r moves on
   always_ff @(posedge capture_gclk) begin
-    capture_r <= time_r;
+    capture_r  <= time_r;
+    time_msg_r <= flit_r[TIME_MSG_WIDTH-1:0];
   end
 
   // event pulses
@@ -380,10 +384,10 @@ module bl_flit_rx #(
   end
   assign o_init_valid = init_valid_r;
 
-  assign o_time_msg.frame_time = flit_r[0+:TIME_WIDTH];
-  assign o_time_msg.tx_stamp = flit_r[64+:TIME_WIDTH];
-  assign o_time_msg.measure = flit_r[128+:TIME_WIDTH];
-  assign o_time_msg.measure_valid = flit_r[192];
+  assign o_time_msg.frame_time = time_msg_r[0+:TIME_WIDTH];
+  assign o_time_msg.tx_stamp = time_msg_r[64+:TIME_WIDTH];
+  assign o_time_msg.measure = time_msg_r[128+:TIME_WIDTH];
+  assign o_time_msg.measure_valid = time_msg_r[192];
   assign o_time_valid = time_valid_r;
   assign o_time_capture = capture_r;
 
