@@ -1,13 +1,31 @@
 # planted faults from dv/tests/cases/mutants.tsv, each on a copy of rtl/
-# rows of the units with their own unit testbench run in CI; the full set,
-# which needs a top-level build per row, runs with mutants-all
-MUTANT_UNITS ?= bl_segbuf,bl_rxbuf,bl_ingress
-MUTANT_ALL := bl_ingress,bl_segbuf,bl_sched,bl_flit_tx,bl_flit_rx,bl_rxbuf,bl_link,bl_tunnel
-MUTANT_JOBS ?= 2
+MUTANT_JOBS ?= $(shell nproc)
+MUTANT_UNITS ?=
+MUTANT_ROWS ?=
+MUTANT_DIR ?= $(BUILD)/mutants/model
+# mutant builds are compiled at -O0, which halves the build and slows the run about fivefold
+MUTANT_CFLAGS ?= -O0
 
-.PHONY: mutants mutants-all
+.PHONY: mutants mutants-hunt mutants-replace mutant-top
+
 mutants:
-	python3 scripts/mutants.py run --build $(abspath $(BUILD)) --units $(MUTANT_UNITS) --jobs $(MUTANT_JOBS)
+	python3 scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) \
+	  --units "$(MUTANT_UNITS)" --rows "$(MUTANT_ROWS)"
 
-mutants-all:
-	python3 scripts/mutants.py run --build $(abspath $(BUILD)) --units $(MUTANT_ALL) --jobs $(MUTANT_JOBS)
+# every top-level test against the rows of MUTANT_ROWS
+mutants-hunt:
+	python3 scripts/mutants.py hunt --build $(BUILD) --jobs $(MUTANT_JOBS) --rows "$(MUTANT_ROWS)"
+
+mutants-replace:
+	python3 scripts/mutants.py replace --build $(BUILD)
+
+# one testbench on a mutated copy, called by the script with RTL_F in the copy
+mutant-top:
+	@mkdir -p $(MUTANT_DIR)
+	$(VERILATOR) $(TOP_FLAGS) -CFLAGS $(MUTANT_CFLAGS) -F $(RTL_F) -F dv/tb/files.f --top-module tb_top \
+	  --Mdir $(MUTANT_DIR)/obj -o tb_top
+
+mutant-unit-%:
+	@mkdir -p $(MUTANT_DIR)
+	$(VERILATOR) --binary $(VFLAGS) -CFLAGS $(MUTANT_CFLAGS) -Wno-lint -Wno-style -j $(JOBS) \
+	  -F $(RTL_F) -F dv/unit/$*/files.f --top-module tb_$* --Mdir $(MUTANT_DIR)/obj -o tb_$*

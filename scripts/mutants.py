@@ -3,10 +3,14 @@
 
 draw: picks lines with shuf (half control, half data) from the unit RTL and
       applies the first operator of a fixed list that matches the line.
-replace: drops the rows whose line is gone from its file and draws one new
-      row for each, from the same unit and of the same kind.
-run:  applies each row to a copy of rtl/, builds and runs the row's test, and
-      reports killed, survived or no build (a build error is never a kill).
+replace: drops the rows whose line is gone from its file or that no longer
+      build, and draws one new row for each, from the same unit and of the
+      same kind.
+run:  applies each row to a copy of rtl/, builds it, and runs the row's test
+      on one seed. A failing test is a kill; a build error or a wall-clock
+      time-out is never one.
+hunt: runs every top-level test against the named rows, to find a test that
+      kills a survivor.
 """
 import argparse
 import csv
@@ -15,10 +19,14 @@ import re
 import shutil
 import subprocess
 import sys
-from concurrent.futures import ThreadPoolExecutor
+import time
+from concurrent.futures import ThreadPoolExecutor, as_completed
 
 TABLE = "dv/tests/cases/mutants.tsv"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test"]
+TOP_LIST = "dv/tests/top_tests.txt"
+TOP_KNOWN = "dv/tests/known_issues.txt"
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+TITLE = "# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n"
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -43,7 +51,7 @@ OPERATORS = [
 CONTROL_WORDS = re.compile(
     r"\bif \(|\bcase\b|\?|valid|ready|state|grant|req|pop|push|full|empty|enable|flush")
 
-# the test that each unit's rows run against
+# the test that a newly drawn row of each unit runs against
 UNIT_TESTS = {
     "bl_ingress": "unit:ingress",
     "bl_segbuf": "unit:segbuf_alloc",
@@ -54,6 +62,9 @@ UNIT_TESTS = {
     "bl_link": "top:reset_a",
     "bl_tunnel": "top:apb_registers",
 }
+
+# outcomes that fail the run; a survivor fails unless its row carries a waiver
+FAILING = {"no build", "build time-out", "time-out", "line gone", "test fails unmutated"}
 
 
 def unit_of(path):
@@ -105,12 +116,26 @@ def shuf(items, count, seed):
     return [line for line in result.stdout.splitlines() if line]
 
 
+def read_table():
+    rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t"))
+    for row in rows:
+        row["waiver"] = row.get("waiver") or ""
+    return rows
+
+
+def write_table(rows):
+    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
+    with open(TABLE, "w") as handle:
+        handle.write(TITLE)
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        writer.writerows(rows)
+
+
 def draw(args):
     if os.path.exists(TABLE) and not args.add:
         sys.exit(f"{TABLE} exists; rows are only added with --add")
-    rows = []
-    if os.path.exists(TABLE):
-        rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t"))
+    rows = read_table() if os.path.exists(TABLE) else []
     taken = {(row["file"], row["line"]) for row in rows}
     pool = [c for c in candidates() if (c[1], str(c[2])) not in taken]
     keys = [f"{c[1]}:{c[2]}" for c in pool]
@@ -122,123 +147,279 @@ def draw(args):
     for key in picked:
         unit, path, number, kind, text = index[key]
         rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number), "kind": kind,
-                     "old": text.strip(), "new": mutate(text).strip(), "test": UNIT_TESTS[unit]})
+                     "old": text.strip(), "new": mutate(text).strip(), "test": UNIT_TESTS[unit],
+                     "waiver": ""})
         next_id += 1
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w") as handle:
-        handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+    write_table(rows)
     print(f"{len(rows)} rows in {TABLE}")
 
 
-def read_table():
-    return list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t"))
+def place_rows(rows):
+    """Follow each row's text to a line of its file and return the rows whose line is gone.
+
+    Rows that share a file and a text take distinct occurrences, nearest first."""
+    gone = []
+    groups = {}
+    for row in rows:
+        groups.setdefault((row["file"], row["old"]), []).append(row)
+    for (path, old), group in groups.items():
+        if not os.path.exists(path):
+            gone += group
+            continue
+        free = [i + 1 for i, text in enumerate(open(path)) if text.strip() == old]
+        pairs = sorted((abs(number - int(row["line"])), number, int(row["id"]))
+                       for row in group for number in free)
+        placed = {}
+        for _, number, ident in pairs:
+            if ident not in placed and number not in placed.values():
+                placed[ident] = number
+        for row in group:
+            if int(row["id"]) in placed:
+                row["line"] = str(placed[int(row["id"])])
+            else:
+                gone.append(row)
+    return gone
 
 
-def write_table(rows):
-    os.makedirs(os.path.dirname(TABLE), exist_ok=True)
-    with open(TABLE, "w") as handle:
-        handle.write("# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n")
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+def apply_row(row, root):
+    """Copy rtl/ under root and apply the row there; False when its line is not found."""
+    shutil.rmtree(os.path.join(root, "rtl"), ignore_errors=True)
+    shutil.copytree("rtl", os.path.join(root, "rtl"))
+    target = os.path.join(root, row["file"])
+    lines = open(target).read().split("\n")
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return False
+    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
+    lines[number] = indent + row["new"]
+    open(target, "w").write("\n".join(lines))
+    return True
 
 
-def line_gone(row):
-    if not os.path.exists(row["file"]):
-        return True
-    return all(text.strip() != row["old"] for text in open(row["file"]))
+def builds(row, root):
+    """Verilator lint of the full build with the row applied."""
+    if not apply_row(row, root):
+        return False
+    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+                             "-F", os.path.join(root, "rtl", "bl_d2d.f"), "--top-module", "bl_d2d"],
+                            capture_output=True, text=True)
+    return result.returncode == 0
 
 
 def replace(args):
     rows = read_table()
-    gone = [row for row in rows if line_gone(row)]
-    kept = [row for row in rows if not line_gone(row)]
-    # kept rows follow their text to its nearest line
-    for row in kept:
-        lines = [text.strip() for text in open(row["file"])]
-        matches = [i + 1 for i, text in enumerate(lines) if text == row["old"]]
-        row["line"] = str(min(matches, key=lambda n: abs(n - int(row["line"]))))
+    gone = place_rows(rows)
+    scratch = os.path.join(os.path.abspath(args.build), "mutants", "check")
+    broken = [row for row in rows if row not in gone and not builds(row, scratch)]
+    kept = [row for row in rows if row not in gone and row not in broken]
     taken = {(row["file"], row["old"]) for row in kept}
     pool = [c for c in candidates() if (c[1], c[4].strip()) not in taken]
     next_id = max([int(row["id"]) for row in rows] + [0]) + 1
     added = []
-    for unit in sorted({row["unit"] for row in gone}):
+    dropped = gone + broken
+    for unit in sorted({row["unit"] for row in dropped}):
         for kind in ("control", "data"):
-            count = sum(1 for row in gone if row["unit"] == unit and row["kind"] == kind)
+            count = sum(1 for row in dropped if row["unit"] == unit and row["kind"] == kind)
             if count == 0:
                 continue
             index = {f"{c[1]}:{c[2]}": c for c in pool if c[0] == unit and c[3] == kind}
-            for key in shuf(sorted(index), count, args.seed):
+            # a drawn line that does not build is passed over for the next one in shuf order
+            for key in shuf(sorted(index), len(index), args.seed):
+                if count == 0:
+                    break
                 _, path, number, _, text = index[key]
-                added.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number),
-                              "kind": kind, "old": text.strip(), "new": mutate(text).strip(),
-                              "test": UNIT_TESTS[unit]})
+                row = {"id": str(next_id), "unit": unit, "file": path, "line": str(number),
+                       "kind": kind, "old": text.strip(), "new": mutate(text).strip(),
+                       "test": UNIT_TESTS[unit], "waiver": ""}
+                if not builds(row, scratch):
+                    continue
+                added.append(row)
                 next_id += 1
+                count -= 1
     for row in gone:
         print(f"row {row['id']} leaves the table: line gone from {row['file']}")
+    for row in broken:
+        print(f"row {row['id']} leaves the table: it does not build")
     for row in added:
         print(f"row {row['id']} added: {row['unit']} {row['kind']} {row['file']}:{row['line']}")
     write_table(kept + added)
 
 
-def run_row(row, build):
-    work = os.path.join(build, "mutants", f"m{row['id']}")
-    shutil.rmtree(work, ignore_errors=True)
-    os.makedirs(work)
-    shutil.copytree("rtl", os.path.join(work, "rtl"))
-    target = os.path.join(work, row["file"])
-    lines = open(target).read().split("\n")
-    number = int(row["line"]) - 1
-    if number >= len(lines) or lines[number].strip() != row["old"]:
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
-        if not matches:
-            return row, "line gone"
-        number = min(matches, key=lambda i: abs(i - number))
-    indent = lines[number][:len(lines[number]) - len(lines[number].lstrip())]
-    lines[number] = indent + row["new"]
-    open(target, "w").write("\n".join(lines))
-    kind, test = row["test"].split(":")
-    make = ["make", "--no-print-directory", f"BUILD={work}/build", f"RTL_F={work}/rtl/bl_d2d.f", "JOBS=4"]
-    if kind == "unit":
-        build_cmd = make + [f"unit-{test}"]
-    else:
-        build_cmd = make + ["top", f"TESTS={test}"]
-    log = os.path.join(work, "run.log")
+def test_line(test):
+    """Resolve kind:name[:seed] to the binary arguments of one run."""
+    kind, name, *seed = test.split(":")
+    listing = TOP_LIST if kind == "top" else f"dv/unit/{name}/seeds"
+    for text in open(listing):
+        fields = text.split()
+        if not fields or fields[0].startswith("#"):
+            continue
+        if kind == "top" and fields[0] == name and (not seed or fields[1] == seed[0]):
+            return [f"+test={name}", f"+seed={fields[1]}", f"+verilator+seed+{fields[1]}",
+                    "+verilator+rand+reset+2"] + fields[2:]
+        if kind == "unit" and (not seed or fields[0] == seed[0]):
+            return [f"+seed={fields[0]}", f"+verilator+seed+{fields[0]}",
+                    "+verilator+rand+reset+2"] + fields[1:]
+    return None
+
+
+def build_model(root, test, limit):
+    """Build the row's testbench on the copy under root; returns the binary or an outcome."""
+    kind, name = test.split(":")[:2]
+    target = "mutant-top" if kind == "top" else f"mutant-unit-{name}"
+    log = os.path.join(root, "build.log")
+    command = ["make", "--no-print-directory", target, f"MUTANT_DIR={root}", f"RTL_F={root}/rtl/bl_d2d.f",
+               "JOBS=1"]
     with open(log, "w") as handle:
-        result = subprocess.run(build_cmd, stdout=handle, stderr=subprocess.STDOUT, timeout=1800)
-    binary = (f"{work}/build/unit/{test}/obj/tb_{test}" if kind == "unit"
-              else f"{work}/build/top/obj/tb_top")
+        try:
+            subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=limit, check=False)
+        except subprocess.TimeoutExpired:
+            return None, "build time-out"
+    binary = os.path.join(root, "obj", "tb_top" if kind == "top" else f"tb_{name}")
     if not os.path.exists(binary):
-        return row, "no build"
-    return row, "survived" if result.returncode == 0 else "killed"
+        return None, "no build"
+    return binary, None
+
+
+def run_model(binary, arguments, log, limit):
+    with open(log, "w") as handle:
+        try:
+            result = subprocess.run([binary] + arguments, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=limit, check=False)
+        except subprocess.TimeoutExpired:
+            return "time-out"
+    passed = result.returncode == 0 and re.search(r"^TEST PASSED", open(log, errors="replace").read(), re.M)
+    return "passed" if passed else "failed"
+
+
+def run_row(row, build, limits):
+    start = time.time()
+    root = os.path.join(build, "mutants", f"m{row['id']}")
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    if not apply_row(row, root):
+        return row, "line gone", time.time() - start
+    binary, outcome = build_model(root, row["test"], limits[0])
+    if outcome:
+        return row, outcome, time.time() - start
+    outcome = run_model(binary, test_line(row["test"]), os.path.join(root, "run.log"), limits[1])
+    shutil.rmtree(os.path.join(root, "obj"), ignore_errors=True)
+    outcome = {"passed": "survived", "failed": "killed"}.get(outcome, outcome)
+    return row, outcome, time.time() - start
+
+
+def run_base(tests, build, limits):
+    """Build one testbench on an unmutated copy and run the given tests of it."""
+    kind, name = tests[0].split(":")[:2]
+    root = os.path.join(build, "mutants", f"base_{kind}_{name}")
+    shutil.rmtree(root, ignore_errors=True)
+    os.makedirs(root)
+    shutil.copytree("rtl", os.path.join(root, "rtl"))
+    binary, outcome = build_model(root, tests[0], limits[0])
+    results = {}
+    for test in tests:
+        log = os.path.join(root, test.replace(":", "_") + ".log")
+        results[test] = outcome or run_model(binary, test_line(test), log, limits[1])
+    return results
+
+
+def check_tests(rows):
+    known = set()
+    if os.path.exists(TOP_KNOWN):
+        known = {text.split()[0] for text in open(TOP_KNOWN) if text.strip() and not text.startswith("#")}
+    problems = []
+    for row in rows:
+        if row["test"].count(":") not in (1, 2) or row["test"].split(":")[0] not in ("top", "unit"):
+            problems.append(f"row {row['id']}: test {row['test']} is not kind:name[:seed]")
+        elif test_line(row["test"]) is None:
+            problems.append(f"row {row['id']}: test {row['test']} is not listed")
+        elif row["test"].startswith("top:") and row["test"].split(":")[1] in known:
+            problems.append(f"row {row['id']}: test {row['test']} is a known failure")
+    return problems
 
 
 def run(args):
-    rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t"))
+    started = time.time()
+    rows = read_table()
     units = set(args.units.split(",")) if args.units else None
     selected = [row for row in rows if units is None or row["unit"] in units]
-    waived = {}
-    if os.path.exists(args.waivers):
-        for line in open(args.waivers):
-            if line.strip() and not line.startswith("#"):
-                ident, reason = line.rstrip("\n").split("\t", 1)
-                waived[ident] = reason
-    failures = 0
+    if args.rows:
+        selected = [row for row in selected if row["id"] in args.rows.split(",")]
+    problems = check_tests(selected)
+    for problem in problems:
+        print(problem)
+    if problems:
+        sys.exit(1)
+    gone = place_rows(selected)
+    build = os.path.abspath(args.build)
+    limits = (args.build_timeout, args.run_timeout)
+
+    # every listed test must also pass on an unmutated copy, one build per testbench
+    groups = {}
+    for test in sorted({row["test"] for row in selected}):
+        groups.setdefault(":".join(test.split(":")[:2]) if test.startswith("unit") else "top", []).append(test)
+
+    outcomes = {row["id"]: "line gone" for row in gone}
+    base_results = {}
     with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome in pool.map(lambda r: run_row(r, args.build), selected):
-            note = ""
-            if outcome == "survived" and row["id"] in waived:
-                note = f" (waived: {waived[row['id']]})"
-            elif outcome == "survived":
-                failures += 1
-            print(f"mutant {row['id']:>3} {row['unit']:<11} {outcome:<10} {row['test']:<22} "
-                  f"{row['file']}:{row['line']}{note}")
-    kept = sum(1 for row in selected)
-    print(f"{kept} mutants run, {failures} survived without a waiver")
+        jobs = {pool.submit(run_base, tests, build, limits): None for tests in groups.values()}
+        ordered = sorted(selected, key=lambda r: (not r["test"].startswith("top"), int(r["id"])))
+        for row in ordered:
+            if row not in gone:
+                jobs[pool.submit(run_row, row, build, limits)] = row
+        for job in as_completed(jobs):
+            if jobs[job] is None:
+                base_results.update(job.result())
+                continue
+            row, outcome, seconds = job.result()
+            outcomes[row["id"]] = outcome
+            note = f"  waived: {row['waiver']}" if outcome == "survived" and row["waiver"] else ""
+            print(f"mutant {row['id']:>3} {row['unit']:<11} {outcome:<15} {row['test']:<26} "
+                  f"{row['file']}:{row['line']} {seconds:4.0f} s{note}", flush=True)
+
+    failures = 0
+    for test, result in sorted(base_results.items()):
+        if result != "passed":
+            print(f"test {test} on the unmutated copy: {result}")
+    for row in selected:
+        if base_results.get(row["test"]) != "passed" and outcomes[row["id"]] in ("killed", "survived"):
+            outcomes[row["id"]] = "test fails unmutated"
+        outcome = outcomes[row["id"]]
+        if outcome in FAILING or (outcome == "survived" and not row["waiver"]):
+            failures += 1
+    counts = {}
+    for outcome in outcomes.values():
+        counts[outcome] = counts.get(outcome, 0) + 1
+    summary = ", ".join(f"{count} {outcome}" for outcome, count in sorted(counts.items()))
+    print(f"{len(selected)} mutants in {time.time() - started:.0f} s: {summary}; {failures} failing")
     sys.exit(1 if failures else 0)
+
+
+def hunt(args):
+    """Run every top-level test that passes unmutated against each named row."""
+    rows = [row for row in read_table() if row["id"] in args.rows.split(",")]
+    build = os.path.abspath(args.build)
+    known = {text.split()[0] for text in open(TOP_KNOWN) if text.strip() and not text.startswith("#")}
+    tests = []
+    for text in open(TOP_LIST):
+        fields = text.split()
+        if fields and not fields[0].startswith("#") and fields[0] not in known:
+            tests.append(f"top:{fields[0]}:{fields[1]}")
+    for row in rows:
+        root = os.path.join(build, "mutants", f"hunt{row['id']}")
+        os.makedirs(root, exist_ok=True)
+        if not apply_row(row, root):
+            print(f"mutant {row['id']}: line gone")
+            continue
+        binary, outcome = build_model(root, "top:all", args.build_timeout)
+        if outcome:
+            print(f"mutant {row['id']}: {outcome}")
+            continue
+        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+            results = pool.map(lambda t: (t, run_model(binary, test_line(t), os.path.join(
+                root, t.replace(":", "_") + ".log"), args.run_timeout)), tests)
+            killers = [t for t, result in results if result == "failed"]
+        print(f"mutant {row['id']}: killed by {' '.join(killers) if killers else 'no top-level test'}",
+              flush=True)
 
 
 def main():
@@ -248,15 +429,19 @@ def main():
     draw_parser.add_argument("--count", type=int, default=30)
     draw_parser.add_argument("--seed", type=int, default=2026)
     draw_parser.add_argument("--add", action="store_true")
-    run_parser = sub.add_parser("run")
-    run_parser.add_argument("--build", default="build")
-    run_parser.add_argument("--units", default="")
-    run_parser.add_argument("--jobs", type=int, default=2)
-    run_parser.add_argument("--waivers", default="dv/tests/cases/mutant_waivers.tsv")
     replace_parser = sub.add_parser("replace")
     replace_parser.add_argument("--seed", type=int, default=2027)
+    replace_parser.add_argument("--build", default="build")
+    for name in ("run", "hunt"):
+        command = sub.add_parser(name)
+        command.add_argument("--build", default="build")
+        command.add_argument("--jobs", type=int, default=os.cpu_count())
+        command.add_argument("--rows", default="")
+        command.add_argument("--units", default="")
+        command.add_argument("--build-timeout", type=int, default=900)
+        command.add_argument("--run-timeout", type=int, default=900)
     args = parser.parse_args()
-    {"draw": draw, "replace": replace, "run": run}[args.command](args)
+    {"draw": draw, "replace": replace, "run": run, "hunt": hunt}[args.command](args)
 
 
 if __name__ == "__main__":
