@@ -567,6 +567,29 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        requests 0 to 43, read responses 0 to 47 and write responses 0 to 51
        (53 minus the segment length), none beyond
      - design review (area revision), finding 14
+   * - ``restart_a``, ``restart_b``
+     - random traffic on every port, then a read from the die held 3,000
+       cycles by the far subordinate model and ``LINK_CTRL.RESTART`` written
+       on that die once the far manager port has issued the read. Traffic,
+       a read and a write follow for 3,000 cycles after both link states are
+       ACTIVE again
+     - the die leaves ACTIVE within 100 cycles, the held read ends with
+       SLVERR and zero within 2,500 cycles, the loss rule of a reset, at
+       least one packet sent after the link returned arrives on every
+       channel in both directions, the later accesses OKAY, the far die
+       counts one peer reset and sets ``IRQ_STATUS`` bit 6, the restarting
+       die counts no peer reset and no tunnel timeout, credits balanced
+     - link restart from software
+   * - ``malformed_segment``
+     - on a quiet link, a 20-byte packet on channel 5 from A, whose one-piece
+       DATA flit is rewritten in the PHY line with the CRC redone: first the
+       segment length set to 60, then, for a second packet, the channel set
+       to 20. Then 4 packets on every port each way
+     - B's ``CNT_PROTO_ERROR`` 1 and then 2, ``IRQ_STATUS`` bit 2 set, no CRC
+       error on B and no replay on A, both rewritten packets lost and every
+       other packet exact, credits balanced with the two rewritten segments'
+       credits not returned
+     - protocol errors
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the
@@ -909,3 +932,83 @@ buffers.
        most 2 cycles in a row
    * - ports 0 to 3 in the 100 cycles after their reads resume
      - 17.9 to 19.0 bytes per cycle together
+
+Planted faults
+--------------
+
+The rows of ``dv/tests/cases/mutants.tsv`` are one-line faults planted in
+the RTL on purpose to test the tests. They are deliberate test bugs, and
+each is applied only to a copy of ``rtl/`` in the build folder, never to the
+design. The lines were drawn once with ``shuf`` from fixed seeds across the
+units, half of them control lines (conditions, handshakes, state, grants and
+enables), and each fault is the first operator of a fixed list that matches
+its line (``==`` to ``!=``, ``&&`` to ``||``, a constant bit inverted, an
+adder turned into a subtractor and so on).
+
+.. list-table::
+   :header-rows: 1
+
+   * - column
+     - meaning
+   * - ``id``, ``unit``, ``file``, ``line``, ``kind``
+     - the row, the unit and line drawn, control or data
+   * - ``old``, ``new``
+     - the line's text before and after the fault
+   * - ``test``
+     - the test that kills the row: ``top:name`` (the first line of that
+       test in ``dv/tests/top_tests.txt``), ``top:name:seed``,
+       ``unit:name`` (the first seed of ``dv/unit/name/seeds``),
+       ``unit:name:seed``, or ``lint:full`` (the Verilator and slang lint of
+       the full build)
+   * - ``waiver``
+     - the reason a surviving row is accepted, empty otherwise
+   * - ``next``
+     - the first nonblank line after the row's line, which tells lines of
+       equal text apart
+
+``make mutants`` builds one testbench per row on its own copy, up to
+``MUTANT_JOBS`` at a time (every core by default), and runs the row's test
+on one seed. Mutant builds are compiled at ``-O0`` (``MUTANT_CFLAGS``),
+because the C++ build takes most of the time of a row. Every test named in
+the table is also run on an unmutated copy, where it must pass. The run
+prints one line per row and a summary, and fails on any outcome marked
+below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - outcome
+     - meaning
+     - fails the run
+   * - killed
+     - the test failed: a check, an assertion, the cycle watchdog or a crash
+     - no
+   * - survived
+     - the test passed
+     - yes, unless the row has a waiver
+   * - no build, build time-out
+     - the copy did not build, or not within 900 s
+     - yes
+   * - time-out
+     - the test ran past 900 s of wall-clock time
+     - yes
+   * - line gone
+     - the row's text is no longer in its file
+     - yes
+   * - test fails unmutated
+     - the row's test fails on the design itself
+     - yes
+
+A build error or a time-out is never counted as a kill. ``MUTANT_UNITS`` and
+``MUTANT_ROWS`` select rows, and ``make mutants-hunt MUTANT_ROWS=4,8``
+(optionally with ``MUTANT_TESTS``) runs every top-level test that is not a
+known failure against the named rows, to find a test that kills a survivor.
+
+When the RTL changes, ``make mutants-replace`` follows each row's text to its
+new line. A row leaves the table when its text is gone, when the text occurs
+more than once and none of the occurrences is followed by the row's next
+line, or when the mutated copy no longer passes Verilator lint. For each row
+that leaves, a new line of the same unit and kind is drawn with ``shuf``
+(seed 2027), skipping lines that do not build, and gets the unit's default
+test. Rows are otherwise never removed, and later draws only add rows.
+

@@ -2,11 +2,12 @@
 MUTANT_JOBS ?= $(shell nproc)
 MUTANT_UNITS ?=
 MUTANT_ROWS ?=
+MUTANT_TESTS ?=
 MUTANT_DIR ?= $(BUILD)/mutants/model
 # mutant builds are compiled at -O0, which halves the build and slows the run about fivefold
 MUTANT_CFLAGS ?= -O0
 
-.PHONY: mutants mutants-hunt mutants-replace mutant-top
+.PHONY: mutants mutants-hunt mutants-replace mutant-top mutant-lint
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) \
@@ -14,10 +15,11 @@ mutants:
 
 # every top-level test against the rows of MUTANT_ROWS
 mutants-hunt:
-	python3 scripts/mutants.py hunt --build $(BUILD) --jobs $(MUTANT_JOBS) --rows "$(MUTANT_ROWS)"
+	python3 scripts/mutants.py hunt --build $(BUILD) --jobs $(MUTANT_JOBS) --rows "$(MUTANT_ROWS)" \
+	  --tests "$(MUTANT_TESTS)"
 
 mutants-replace:
-	python3 scripts/mutants.py replace --build $(BUILD)
+	python3 scripts/mutants.py replace --build $(BUILD) --jobs $(MUTANT_JOBS)
 
 # one testbench on a mutated copy, called by the script with RTL_F in the copy
 mutant-top:
@@ -29,3 +31,7 @@ mutant-unit-%:
 	@mkdir -p $(MUTANT_DIR)
 	$(VERILATOR) --binary $(VFLAGS) -CFLAGS $(MUTANT_CFLAGS) -Wno-lint -Wno-style -j $(JOBS) \
 	  -F $(RTL_F) -F dv/unit/$*/files.f --top-module tb_$* --Mdir $(MUTANT_DIR)/obj -o tb_$*
+
+mutant-lint:
+	$(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module bl_d2d
+	slang -q --top bl_d2d -F $(RTL_F)

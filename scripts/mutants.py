@@ -25,7 +25,7 @@ from concurrent.futures import ThreadPoolExecutor, as_completed
 TABLE = "dv/tests/cases/mutants.tsv"
 TOP_LIST = "dv/tests/top_tests.txt"
 TOP_KNOWN = "dv/tests/known_issues.txt"
-FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver"]
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "test", "waiver", "next"]
 TITLE = "# deliberate test bugs: each row is applied to a copy of rtl/, never to the product\n"
 
 # fixed operator list, tried in this order on a drawn line
@@ -99,6 +99,15 @@ def candidates():
     return lines
 
 
+def next_line(path, number):
+    """The first nonblank line after line number, which tells apart lines of equal text."""
+    lines = open(path).read().split("\n")
+    for text in lines[number:]:
+        if text.strip():
+            return text.strip()
+    return ""
+
+
 def mutate(text):
     for pattern, replacement in OPERATORS:
         match = re.search(pattern, text)
@@ -120,6 +129,7 @@ def read_table():
     rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t"))
     for row in rows:
         row["waiver"] = row.get("waiver") or ""
+        row["next"] = row.get("next") or ""
     return rows
 
 
@@ -148,7 +158,7 @@ def draw(args):
         unit, path, number, kind, text = index[key]
         rows.append({"id": str(next_id), "unit": unit, "file": path, "line": str(number), "kind": kind,
                      "old": text.strip(), "new": mutate(text).strip(), "test": UNIT_TESTS[unit],
-                     "waiver": ""})
+                     "waiver": "", "next": next_line(path, number)})
         next_id += 1
     write_table(rows)
     print(f"{len(rows)} rows in {TABLE}")
@@ -157,7 +167,10 @@ def draw(args):
 def place_rows(rows):
     """Follow each row's text to a line of its file and return the rows whose line is gone.
 
-    Rows that share a file and a text take distinct occurrences, nearest first."""
+    An occurrence whose next line matches the row's is taken first. Where the text occurs
+    more than once and no occurrence has a matching next line, the line is taken as gone,
+    because an equal line elsewhere is a different fault. Rows that share a file and a
+    text take distinct occurrences, nearest first."""
     gone = []
     groups = {}
     for row in rows:
@@ -166,16 +179,21 @@ def place_rows(rows):
         if not os.path.exists(path):
             gone += group
             continue
-        free = [i + 1 for i, text in enumerate(open(path)) if text.strip() == old]
-        pairs = sorted((abs(number - int(row["line"])), number, int(row["id"]))
-                       for row in group for number in free)
+        found = [i + 1 for i, text in enumerate(open(path)) if text.strip() == old]
+        pairs = []
+        for row in group:
+            for number in found:
+                same = not row["next"] or next_line(path, number) == row["next"]
+                if same or len(found) == 1:
+                    pairs.append((not same, abs(number - int(row["line"])), number, int(row["id"])))
         placed = {}
-        for _, number, ident in pairs:
+        for _, _, number, ident in sorted(pairs):
             if ident not in placed and number not in placed.values():
                 placed[ident] = number
         for row in group:
             if int(row["id"]) in placed:
                 row["line"] = str(placed[int(row["id"])])
+                row["next"] = next_line(path, placed[int(row["id"])])
             else:
                 gone.append(row)
     return gone
@@ -210,7 +228,10 @@ def replace(args):
     rows = read_table()
     gone = place_rows(rows)
     scratch = os.path.join(os.path.abspath(args.build), "mutants", "check")
-    broken = [row for row in rows if row not in gone and not builds(row, scratch)]
+    placed = [row for row in rows if row not in gone]
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        built = list(pool.map(lambda row: builds(row, os.path.join(scratch, row["id"])), placed))
+    broken = [row for row, ok in zip(placed, built) if not ok]
     kept = [row for row in rows if row not in gone and row not in broken]
     taken = {(row["file"], row["old"]) for row in kept}
     pool = [c for c in candidates() if (c[1], c[4].strip()) not in taken]
@@ -230,7 +251,7 @@ def replace(args):
                 _, path, number, _, text = index[key]
                 row = {"id": str(next_id), "unit": unit, "file": path, "line": str(number),
                        "kind": kind, "old": text.strip(), "new": mutate(text).strip(),
-                       "test": UNIT_TESTS[unit], "waiver": ""}
+                       "test": UNIT_TESTS[unit], "waiver": "", "next": next_line(path, number)}
                 if not builds(row, scratch):
                     continue
                 added.append(row)
@@ -291,6 +312,18 @@ def run_model(binary, arguments, log, limit):
     return "passed" if passed else "failed"
 
 
+def run_lint(root, limit):
+    """The lint of make lint on the full build of the copy; an elaboration check fires only here."""
+    command = ["make", "--no-print-directory", "mutant-lint", f"RTL_F={root}/rtl/bl_d2d.f"]
+    with open(os.path.join(root, "lint.log"), "w") as handle:
+        try:
+            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=limit,
+                                    check=False)
+        except subprocess.TimeoutExpired:
+            return "time-out"
+    return "passed" if result.returncode == 0 else "failed"
+
+
 def run_row(row, build, limits):
     start = time.time()
     root = os.path.join(build, "mutants", f"m{row['id']}")
@@ -298,6 +331,9 @@ def run_row(row, build, limits):
     os.makedirs(root)
     if not apply_row(row, root):
         return row, "line gone", time.time() - start
+    if row["test"].startswith("lint:"):
+        outcome = run_lint(root, limits[1])
+        return row, {"passed": "survived", "failed": "killed"}.get(outcome, outcome), time.time() - start
     binary, outcome = build_model(root, row["test"], limits[0])
     if outcome:
         return row, outcome, time.time() - start
@@ -314,6 +350,8 @@ def run_base(tests, build, limits):
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
     shutil.copytree("rtl", os.path.join(root, "rtl"))
+    if kind == "lint":
+        return {tests[0]: run_lint(root, limits[1])}
     binary, outcome = build_model(root, tests[0], limits[0])
     results = {}
     for test in tests:
@@ -328,8 +366,10 @@ def check_tests(rows):
         known = {text.split()[0] for text in open(TOP_KNOWN) if text.strip() and not text.startswith("#")}
     problems = []
     for row in rows:
+        if row["test"] == "lint:full":
+            continue
         if row["test"].count(":") not in (1, 2) or row["test"].split(":")[0] not in ("top", "unit"):
-            problems.append(f"row {row['id']}: test {row['test']} is not kind:name[:seed]")
+            problems.append(f"row {row['id']}: test {row['test']} is not kind:name[:seed] or lint:full")
         elif test_line(row["test"]) is None:
             problems.append(f"row {row['id']}: test {row['test']} is not listed")
         elif row["test"].startswith("top:") and row["test"].split(":")[1] in known:
@@ -356,7 +396,7 @@ def run(args):
     # every listed test must also pass on an unmutated copy, one build per testbench
     groups = {}
     for test in sorted({row["test"] for row in selected}):
-        groups.setdefault(":".join(test.split(":")[:2]) if test.startswith("unit") else "top", []).append(test)
+        groups.setdefault("top" if test.startswith("top") else ":".join(test.split(":")[:2]), []).append(test)
 
     outcomes = {row["id"]: "line gone" for row in gone}
     base_results = {}
@@ -395,31 +435,39 @@ def run(args):
 
 
 def hunt(args):
-    """Run every top-level test that passes unmutated against each named row."""
+    """Run top-level tests that pass unmutated (or those of --tests) against each named row."""
     rows = [row for row in read_table() if row["id"] in args.rows.split(",")]
+    place_rows(rows)
     build = os.path.abspath(args.build)
     known = {text.split()[0] for text in open(TOP_KNOWN) if text.strip() and not text.startswith("#")}
+    wanted = set(args.tests.split(",")) if args.tests else None
     tests = []
     for text in open(TOP_LIST):
         fields = text.split()
-        if fields and not fields[0].startswith("#") and fields[0] not in known:
+        if not fields or fields[0].startswith("#") or fields[0] in known:
+            continue
+        if wanted is None or fields[0] in wanted:
             tests.append(f"top:{fields[0]}:{fields[1]}")
-    for row in rows:
+
+    def hunt_row(row):
         root = os.path.join(build, "mutants", f"hunt{row['id']}")
         os.makedirs(root, exist_ok=True)
         if not apply_row(row, root):
-            print(f"mutant {row['id']}: line gone")
-            continue
+            return row, "line gone"
         binary, outcome = build_model(root, "top:all", args.build_timeout)
         if outcome:
-            print(f"mutant {row['id']}: {outcome}")
-            continue
-        with ThreadPoolExecutor(max_workers=args.jobs) as pool:
-            results = pool.map(lambda t: (t, run_model(binary, test_line(t), os.path.join(
-                root, t.replace(":", "_") + ".log"), args.run_timeout)), tests)
-            killers = [t for t, result in results if result == "failed"]
-        print(f"mutant {row['id']}: killed by {' '.join(killers) if killers else 'no top-level test'}",
-              flush=True)
+            return row, outcome
+        results = [(test, run_model(binary, test_line(test), os.path.join(root, test.replace(":", "_") + ".log"),
+                                    args.run_timeout)) for test in tests]
+        killers = [test for test, result in results if result == "failed"]
+        timeouts = [test for test, result in results if result == "time-out"]
+        text = "killed by " + " ".join(killers) if killers else "survives every test run"
+        return row, text + (" (time-out: " + " ".join(timeouts) + ")" if timeouts else "")
+
+    with ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        for job in as_completed([pool.submit(hunt_row, row) for row in rows]):
+            row, text = job.result()
+            print(f"mutant {row['id']}: {text}", flush=True)
 
 
 def main():
@@ -432,6 +480,7 @@ def main():
     replace_parser = sub.add_parser("replace")
     replace_parser.add_argument("--seed", type=int, default=2027)
     replace_parser.add_argument("--build", default="build")
+    replace_parser.add_argument("--jobs", type=int, default=os.cpu_count())
     for name in ("run", "hunt"):
         command = sub.add_parser(name)
         command.add_argument("--build", default="build")
@@ -440,6 +489,7 @@ def main():
         command.add_argument("--units", default="")
         command.add_argument("--build-timeout", type=int, default=900)
         command.add_argument("--run-timeout", type=int, default=900)
+    sub.choices["hunt"].add_argument("--tests", default="")
     args = parser.parse_args()
     {"draw": draw, "replace": replace, "run": run, "hunt": hunt}[args.command](args)
 

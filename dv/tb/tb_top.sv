@@ -458,6 +458,43 @@ module tb_top #(
     debt_previous_beat[d] = flit.flit_beat;
   endfunction
 
+  // the first segment header of a one-piece DATA flit rewritten with the CRC redone, so the receiver
+  // takes a good flit with a protocol error in it
+  bit malformed_armed [2];
+  int malformed_channel;
+  logic [23:0] malformed_set;
+  logic [23:0] malformed_keep;
+  int malformed_class;
+  longint malformed_beat [2][$];
+  logic [255:0] malformed_mask [2][$];
+
+  function automatic void malformed_rewrite(int d);
+    logic [255:0] first = monitor[d].beat0;
+    logic [255:0] second = tx_data[d];
+    logic [255:0] changed = first;
+    logic [23:0] header = first[55:32];
+    logic [31:0] crc;
+
+    if (monitor[d].flit_pieces != 1 || int'(header[4:0]) != malformed_channel || !header[11] || !header[12]) return;
+    changed[55:32] = (header & malformed_keep) | malformed_set;
+    crc = crc32({second[223:0], changed}, 60);
+    malformed_beat[d].push_back(monitor[d].flit_beat - 1);
+    malformed_mask[d].push_back(first ^ changed);
+    malformed_beat[d].push_back(monitor[d].flit_beat);
+    malformed_mask[d].push_back(256'(crc ^ second[255:224]) << 224);
+    malformed_class = header[17] ? NUM_PORTS + malformed_channel : malformed_channel;
+    malformed_armed[d] = 1'b0;
+  endfunction
+
+  always @(negedge clk) begin
+    for (int d = 0; d < 2; d++) begin
+      while (malformed_beat[d].size() > 0) begin
+        if (!u_phy.corrupt_beat(d, malformed_beat[d].pop_front(), malformed_mask[d].pop_front()))
+          error("a rewritten beat had already left the PHY line");
+      end
+    end
+  end
+
   function automatic void clear_rules();
     corrupt_rules.delete();
   endfunction
@@ -472,6 +509,7 @@ module tb_top #(
     if (record_flits && monitor[d].flit_kind == 3'd1) data_flit_cycles[d].push_back(cycle);
     if (record_flits && monitor[d].flit_kind == 3'd3) time_flit_cycles[d].push_back(cycle);
     if (debt_armed[d] && monitor[d].flit_kind == 3'd1) debt_corrupt(d);
+    if (malformed_armed[d] && monitor[d].flit_kind == 3'd1 && !monitor[d].flit_replay) malformed_rewrite(d);
     if (track_acks && d == track_from && monitor[d].flit_kind == 3'd1 && !monitor[d].flit_replay) begin
       ack_wait_seq.push_back(monitor[d].flit_seq);
       ack_wait_cycle.push_back(cycle);
@@ -2377,6 +2415,104 @@ module tb_top #(
     drain(40000);
   endtask
 
+  task automatic test_link_restart(input int die);
+    logic [N-1:0] all [2];
+    logic [31:0] value;
+    int waited = 0;
+
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(30, 80);
+    keep_backlogged(cycle + 2000, all, 1, 300, KEEP_RANDOM_LAST, 24);
+
+    // a read held at the far manager port when the restart is requested
+    axil_queued[die] = 1'b1;
+    axil_hold_next_read[1-die] = 3000;
+    axil_queue(die, 1'b0, 32'h0005_0100, 32'h0);
+    while (axil_served[1-die].size() == 0 && waited < 3000) begin
+      keep_backlogged(cycle + 1, all, 1, 300, KEEP_RANDOM_LAST, 24);
+      waited++;
+    end
+    if (axil_served[1-die].size() == 0) error("the held read never reached the far manager port");
+
+    model.reset_event();
+    $display("cycle %0d: die %s restarts its link", cycle, die_name(die));
+    apb_write(die, REG_LINK_CTRL, 32'h2);
+    apb_wait(die);
+    waited = 0;
+    while (link_state[die] == STATE_ACTIVE && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 100) error($sformatf("die %s still ACTIVE 100 cycles after LINK_CTRL.RESTART", die_name(die)));
+    axil_wait(die, 1, 2500);
+    if (axil_results[die].size() == 1) expect_slverr(die, axil_results[die][0], 2500 + waited);
+    wait_link(5000);
+    model.link_returned();
+    $display("cycle %0d: link ACTIVE again", cycle);
+
+    // traffic and accesses after the restart
+    axil_served[1-die].delete();
+    axil_queue(die, 1'b0, 32'h0005_0200, 32'h0);
+    axil_queue(die, 1'b1, 32'h0005_0204, 32'hCAFE_0005);
+    keep_backlogged(cycle + 3000, all, 1, 300, KEEP_RANDOM_LAST, 24);
+    axil_wait(die, 3, 4000);
+    for (int i = 1; i < axil_results[die].size(); i++) expect_okay(die, axil_results[die][i]);
+    drain(60000);
+
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < N; c++)
+        if (model.after_link[d][c] == 0)
+          error($sformatf("%s to %s channel %0d: no packet sent after the link returned arrived", die_name(d),
+                          die_name(1 - d), c));
+    expect_count(1 - die, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 1, 1);
+    apb_read(1 - die, REG_IRQ_STATUS, value);
+    if (!value[6]) error($sformatf("die %s IRQ_STATUS 0x%03h lacks the peer reset bit", die_name(1 - die), value));
+    expect_count(die, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 0, 0);
+    expect_count(die, REG_CNT_TUNNEL_TIMEOUT, "CNT_TUNNEL_TIMEOUT", 0, 0);
+  endtask
+
+  // a good DATA flit from A whose only segment has a length over 56, then one with an unknown channel
+  task automatic test_malformed_segment();
+    localparam logic [11:0] REG_CNT_PROTO_ERROR = 12'h10C;
+    logic [23:0] keep_field [2] = '{24'hFF_F81F, 24'hFF_FFE0};
+    logic [23:0] set_field [2] = '{24'(60) << 5, 24'd20};
+    logic [31:0] value;
+
+    malformed_channel = 5;
+    for (int round = 0; round < 2; round++) begin
+      int waited = 0;
+      malformed_keep = keep_field[round];
+      malformed_set = set_field[round];
+      malformed_armed[DIE_A] = 1'b1;
+      push_packet(DIE_A, malformed_channel, make_packet(stimulus, 20, KEEP_FULL, 4'(round + 3)));
+      while (malformed_armed[DIE_A] && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      if (malformed_armed[DIE_A]) begin
+        error("no one-piece DATA flit with the packet was sent");
+        finish_test();
+      end
+      // the segment is treated as padding, so its packet never arrives and its credit is not returned
+      foreach (model.expected[DIE_A][malformed_channel][i])
+        model.expected[DIE_A][malformed_channel][i].may_lose = 1'b1;
+      monitor[DIE_A].sent_class[malformed_class]--;
+      repeat (200) @(posedge clk);
+      expect_count(DIE_B, REG_CNT_PROTO_ERROR, "CNT_PROTO_ERROR", round + 1, round + 1);
+    end
+    apb_read(DIE_B, REG_IRQ_STATUS, value);
+    if (!value[2]) error($sformatf("die B IRQ_STATUS 0x%03h lacks the protocol error bit", value));
+    expect_count(DIE_B, REG_CNT_CRC_ERROR, "CNT_CRC_ERROR", 0, 0);
+    expect_count(DIE_A, REG_CNT_REPLAY, "CNT_REPLAY", 0, 0);
+
+    // the link carries on
+    test_traffic('1, 4, 1, 300, KEEP_RANDOM_LAST);
+    if (model.lost[DIE_A][malformed_channel] != 2)
+      error($sformatf("%0d packets lost on channel %0d, expected the 2 rewritten ones",
+                      model.lost[DIE_A][malformed_channel], malformed_channel));
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2478,6 +2614,9 @@ module tb_top #(
       "egress_stall_all": test_egress_stall_all();
       "one_channel_rate": test_one_channel_rate();
       "tunnel_offsets": test_tunnel_offsets();
+      "restart_a": test_link_restart(DIE_A);
+      "restart_b": test_link_restart(DIE_B);
+      "malformed_segment": test_malformed_segment();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
