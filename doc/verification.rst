@@ -590,6 +590,13 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        other packet exact, credits balanced with the two rewritten segments'
        credits not returned
      - protocol errors
+   * - ``retrain_lost_init``
+     - every port backlogged for 6,000 cycles. Two retrains of 40 cycles
+       forced by the PHY model, 2,000 cycles apart, the first two INIT flits
+       from B lost after the first and the first two from A after the second
+     - both dies ACTIVE within 1,000 cycles of the second lost INIT, every
+       packet exact, each die counts exactly 2 retrains and no peer reset
+     - the answer of an ACTIVE side to an INIT with seen set
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the

@@ -2513,6 +2513,33 @@ module tb_top #(
                       model.lost[DIE_A][malformed_channel], malformed_channel));
   endtask
 
+  // after a forced retrain both sides resume with seen set, so losing one side's first two INITs
+  // leaves the other side waiting for the answer to its next INIT
+  task automatic test_retrain_lost_init();
+    logic [N-1:0] all [2];
+
+    all[0] = '1;
+    all[1] = '1;
+    fork
+      keep_backlogged(cycle + 6000, all, 1, 400, KEEP_RANDOM_LAST, 16);
+      for (int round = 0; round < 2; round++) begin
+        int die = round == 0 ? DIE_B : DIE_A;
+        int corrupted_before = corrupted[die];
+        repeat (2000) @(posedge clk);
+        corrupt(die, 4, 2);
+        $display("cycle %0d: forced retrain, the first two INIT flits from die %s lost", cycle, die_name(die));
+        u_phy.force_retrain(40);
+        wait_corrupted(die, corrupted_before + 2, 2000, "INIT flits");
+        wait_link(1000);
+      end
+    join
+    drain(40000);
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_RETRAIN, "CNT_RETRAIN", 2, 2);
+      expect_count(d, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 0, 0);
+    end
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2617,6 +2644,7 @@ module tb_top #(
       "restart_a": test_link_restart(DIE_A);
       "restart_b": test_link_restart(DIE_B);
       "malformed_segment": test_malformed_segment();
+      "retrain_lost_init": test_retrain_lost_init();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
