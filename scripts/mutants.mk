@@ -7,7 +7,7 @@ MUTANT_DIR ?= $(BUILD)/mutants/model
 # mutant builds are compiled at -O0, which halves the build and slows the run about fivefold
 MUTANT_CFLAGS ?= -O0
 
-.PHONY: mutants mutants-hunt mutants-replace mutant-top mutant-lint
+.PHONY: mutants mutants-hunt mutants-replace mutants-eqy mutant-top mutant-lint
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) \
@@ -35,3 +35,7 @@ mutant-unit-%:
 mutant-lint:
 	$(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module bl_d2d
 	slang -q --top bl_d2d -F $(RTL_F)
+
+# the unit of each row of MUTANT_ROWS against its mutated copy
+mutants-eqy:
+	python3 scripts/mutants.py eqy --build $(BUILD) --rows "$(MUTANT_ROWS)"

@@ -11,6 +11,7 @@ run:  applies each row to a copy of rtl/, builds it, and runs the row's test
       time-out is never one.
 hunt: runs every top-level test against the named rows, to find a test that
       kills a survivor.
+eqy:  compares the unit of each named row with and without the fault.
 """
 import argparse
 import csv
@@ -385,6 +386,8 @@ def run(args):
     if args.rows:
         selected = [row for row in selected if row["id"] in args.rows.split(",")]
     problems = check_tests(selected)
+    if sum(1 for row in rows if row["waiver"]) > 2:
+        problems.append("more than two rows carry a waiver")
     for problem in problems:
         print(problem)
     if problems:
@@ -470,6 +473,39 @@ def hunt(args):
             print(f"mutant {row['id']}: {text}", flush=True)
 
 
+def equivalence(args):
+    """eqy of each named row's unit against the same unit with the row applied."""
+    rows = [row for row in read_table() if row["id"] in args.rows.split(",")]
+    place_rows(rows)
+    build = os.path.abspath(args.build)
+    for row in rows:
+        root = os.path.join(build, "mutants", f"eqy{row['id']}")
+        shutil.rmtree(root, ignore_errors=True)
+        os.makedirs(root)
+        if not apply_row(row, root):
+            print(f"mutant {row['id']}: line gone")
+            continue
+        sides = []
+        for side, listing in (("gold", os.path.abspath("rtl/bl_d2d.f")), ("gate", f"{root}/rtl/bl_d2d.f")):
+            sides.append(f"[{side}]\nread_slang -D SYNTHESIS -F {listing} --top {row['unit']}\n"
+                         f"prep -top {row['unit']}\nmemory_map\nopt_clean\n")
+        config = os.path.join(root, "row.eqy")
+        with open(config, "w") as handle:
+            handle.write("\n".join(sides) + "\n[strategy sby]\nuse sby\ndepth 8\nengine smtbmc bitwuzla\n")
+        log = os.path.join(root, "eqy.log")
+        with open(log, "w") as handle:
+            subprocess.run(["eqy", "-f", config, "-d", os.path.join(root, "work")], stdout=handle,
+                           stderr=subprocess.STDOUT, check=False)
+        text = open(log, errors="replace").read()
+        differ = re.findall(r"Could not prove equivalence of partition '([^']+)'", text)
+        if differ:
+            print(f"mutant {row['id']}: not equivalent, partitions {' '.join(differ)}")
+        elif "Successfully proved" in text or "PASS" in text:
+            print(f"mutant {row['id']}: equivalent")
+        else:
+            print(f"mutant {row['id']}: eqy did not finish (log {log})")
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="command", required=True)
@@ -490,8 +526,11 @@ def main():
         command.add_argument("--build-timeout", type=int, default=900)
         command.add_argument("--run-timeout", type=int, default=900)
     sub.choices["hunt"].add_argument("--tests", default="")
+    eqy_parser = sub.add_parser("eqy")
+    eqy_parser.add_argument("--build", default="build")
+    eqy_parser.add_argument("--rows", default="")
     args = parser.parse_args()
-    {"draw": draw, "replace": replace, "run": run, "hunt": hunt}[args.command](args)
+    {"draw": draw, "replace": replace, "run": run, "hunt": hunt, "eqy": equivalence}[args.command](args)
 
 
 if __name__ == "__main__":

@@ -2540,6 +2540,47 @@ module tb_top #(
     end
   endtask
 
+  // two heavy and fourteen light rated channels, all backlogged, so only the rate weighting
+  // gives the heavy ones their rate
+  task automatic test_rate_weights();
+    int rate [N];
+    int sum = 0;
+    logic [N-1:0] backlog [2];
+    longint start;
+    longint stop;
+
+    set_ports(0, 100);
+    for (int c = 0; c < N; c++) begin
+      rate[c] = c < 2 ? 1400 : 200;
+      sum += rate[c];
+    end
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 0; c < N; c++) apb_write(d, REG_RATE + 12'(4 * c), 32'(rate[c]));
+      apb_check(d, REG_RATE_SUM, 32'(sum));
+      apb_wait(d);
+    end
+
+    backlog[0] = '1;
+    backlog[1] = '1;
+    start = cycle + 1500;
+    stop = cycle + 6500;
+    model.window_start = start;
+    model.window_end = stop;
+    keep_backlogged(stop, backlog, 256, 1024, KEEP_FULL, 64);
+
+    for (int d = 0; d < 2; d++) begin
+      for (int c = 0; c < N; c++) begin
+        real delivered = real'(model.window_bytes[d][c]) * 256.0 / real'(stop - start);
+        result($sformatf("rate_%s_to_%s_channel_%0d", die_name(d), die_name(1 - d), c), delivered,
+               "bytes/256cycles");
+        if (delivered < 0.97 * real'(rate[c]))
+          error($sformatf("%s to %s channel %0d delivered %0.1f bytes per 256 cycles, programmed %0d",
+                          die_name(d), die_name(1 - d), c, delivered, rate[c]));
+      end
+    end
+    drain(60000);
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2645,6 +2686,7 @@ module tb_top #(
       "restart_b": test_link_restart(DIE_B);
       "malformed_segment": test_malformed_segment();
       "retrain_lost_init": test_retrain_lost_init();
+      "rate_weights": test_rate_weights();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
