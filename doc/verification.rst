@@ -597,6 +597,13 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
      - both dies ACTIVE within 1,000 cycles of the second lost INIT, every
        packet exact, each die counts exactly 2 retrains and no peer reset
      - the answer of an ACTIVE side to an INIT with seen set
+   * - ``rate_weights``
+     - RATE of channels 0 and 1 set to 1,400 and of the other 14 channels to
+       200 on both dies, every port backlogged with full beats, sinks always
+       ready
+     - each channel delivers at least 97% of its rate over 5,000 cycles,
+       ``RATE_SUM`` reads 5,600
+     - rate weighting under oversubscription
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the
@@ -964,9 +971,8 @@ adder turned into a subtractor and so on).
    * - ``test``
      - the test that kills the row: ``top:name`` (the first line of that
        test in ``dv/tests/top_tests.txt``), ``top:name:seed``,
-       ``unit:name`` (the first seed of ``dv/unit/name/seeds``),
-       ``unit:name:seed``, or ``lint:full`` (the Verilator and slang lint of
-       the full build)
+       ``unit:name`` (the first seed of ``dv/unit/name/seeds``) or
+       ``unit:name:seed``
    * - ``waiver``
      - the reason a surviving row is accepted, empty otherwise
    * - ``next``
@@ -994,7 +1000,8 @@ below.
      - the test passed
      - yes, unless the row has a waiver
    * - no build, build time-out
-     - the copy did not build, or not within 900 s
+     - the copy did not build, or not within 900 s. An elaboration check
+       that fires (``$error`` or ``$fatal``) is a build error
      - yes
    * - time-out
      - the test ran past 900 s of wall-clock time
@@ -1010,11 +1017,15 @@ A build error or a time-out is never counted as a kill. ``MUTANT_UNITS`` and
 ``MUTANT_ROWS`` select rows, and ``make mutants-hunt MUTANT_ROWS=4,8``
 (optionally with ``MUTANT_TESTS``) runs every top-level test that is not a
 known failure against the named rows, to find a test that kills a survivor.
+``make mutants-eqy MUTANT_ROWS=4`` compares the row's unit with and without
+the fault in eqy and lists the partitions that differ. At most two rows may
+carry a waiver, and the run fails when more do.
 
 When the RTL changes, ``make mutants-replace`` follows each row's text to its
 new line. A row leaves the table when its text is gone, when the text occurs
 more than once and none of the occurrences is followed by the row's next
-line, or when the mutated copy no longer passes Verilator lint. For each row
+line, or when the mutated copy no longer builds, an elaboration check that
+fires included. For each row
 that leaves, a new line of the same unit and kind is drawn with ``shuf``
 (seed 2027), skipping lines that do not build, and gets the unit's default
 test. Rows are otherwise never removed, and later draws only add rows.

@@ -6,8 +6,10 @@ MUTANT_TESTS ?=
 MUTANT_DIR ?= $(BUILD)/mutants/model
 # mutant builds are compiled at -O0, which halves the build and slows the run about fivefold
 MUTANT_CFLAGS ?= -O0
+# an elaboration check that fires is a build error, never a kill
+MUTANT_WERROR := -Werror-USERERROR -Werror-USERFATAL
 
-.PHONY: mutants mutants-hunt mutants-replace mutants-eqy mutant-top mutant-lint
+.PHONY: mutants mutants-hunt mutants-replace mutants-eqy mutant-top
 
 mutants:
 	python3 scripts/mutants.py run --build $(BUILD) --jobs $(MUTANT_JOBS) \
@@ -24,17 +26,13 @@ mutants-replace:
 # one testbench on a mutated copy, called by the script with RTL_F in the copy
 mutant-top:
 	@mkdir -p $(MUTANT_DIR)
-	$(VERILATOR) $(TOP_FLAGS) -CFLAGS $(MUTANT_CFLAGS) -F $(RTL_F) -F dv/tb/files.f --top-module tb_top \
+	$(VERILATOR) $(TOP_FLAGS) $(MUTANT_WERROR) -CFLAGS $(MUTANT_CFLAGS) -F $(RTL_F) -F dv/tb/files.f --top-module tb_top \
 	  --Mdir $(MUTANT_DIR)/obj -o tb_top
 
 mutant-unit-%:
 	@mkdir -p $(MUTANT_DIR)
-	$(VERILATOR) --binary $(VFLAGS) -CFLAGS $(MUTANT_CFLAGS) -Wno-lint -Wno-style -j $(JOBS) \
+	$(VERILATOR) --binary $(VFLAGS) $(MUTANT_WERROR) -CFLAGS $(MUTANT_CFLAGS) -Wno-lint -Wno-style -j $(JOBS) \
 	  -F $(RTL_F) -F dv/unit/$*/files.f --top-module tb_$* --Mdir $(MUTANT_DIR)/obj -o tb_$*
-
-mutant-lint:
-	$(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module bl_d2d
-	slang -q --top bl_d2d -F $(RTL_F)
 
 # the unit of each row of MUTANT_ROWS against its mutated copy
 mutants-eqy:

@@ -64,6 +64,9 @@ UNIT_TESTS = {
     "bl_tunnel": "top:apb_registers",
 }
 
+# an elaboration check that fires ($error, $fatal) is a build error, not a kill
+BUILD_ERRORS = ["-Werror-USERERROR", "-Werror-USERFATAL"]
+
 # outcomes that fail the run; a survivor fails unless its row carries a waiver
 FAILING = {"no build", "build time-out", "time-out", "line gone", "test fails unmutated"}
 
@@ -127,7 +130,8 @@ def shuf(items, count, seed):
 
 
 def read_table():
-    rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t"))
+    rows = list(csv.DictReader(filter(lambda l: not l.startswith("#"), open(TABLE)), delimiter="\t",
+                               quoting=csv.QUOTE_NONE))
     for row in rows:
         row["waiver"] = row.get("waiver") or ""
         row["next"] = row.get("next") or ""
@@ -138,7 +142,8 @@ def write_table(rows):
     os.makedirs(os.path.dirname(TABLE), exist_ok=True)
     with open(TABLE, "w") as handle:
         handle.write(TITLE)
-        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
+        writer = csv.DictWriter(handle, fieldnames=FIELDS, delimiter="\t", lineterminator="\n",
+                                quoting=csv.QUOTE_NONE, quotechar=None)
         writer.writeheader()
         writer.writerows(rows)
 
@@ -219,8 +224,8 @@ def builds(row, root):
     """Verilator lint of the full build with the row applied."""
     if not apply_row(row, root):
         return False
-    result = subprocess.run(["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-                             "-F", os.path.join(root, "rtl", "bl_d2d.f"), "--top-module", "bl_d2d"],
+    command = ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style"] + BUILD_ERRORS
+    result = subprocess.run(command + ["-F", os.path.join(root, "rtl", "bl_d2d.f"), "--top-module", "bl_d2d"],
                             capture_output=True, text=True)
     return result.returncode == 0
 
@@ -313,18 +318,6 @@ def run_model(binary, arguments, log, limit):
     return "passed" if passed else "failed"
 
 
-def run_lint(root, limit):
-    """The lint of make lint on the full build of the copy; an elaboration check fires only here."""
-    command = ["make", "--no-print-directory", "mutant-lint", f"RTL_F={root}/rtl/bl_d2d.f"]
-    with open(os.path.join(root, "lint.log"), "w") as handle:
-        try:
-            result = subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=limit,
-                                    check=False)
-        except subprocess.TimeoutExpired:
-            return "time-out"
-    return "passed" if result.returncode == 0 else "failed"
-
-
 def run_row(row, build, limits):
     start = time.time()
     root = os.path.join(build, "mutants", f"m{row['id']}")
@@ -332,9 +325,6 @@ def run_row(row, build, limits):
     os.makedirs(root)
     if not apply_row(row, root):
         return row, "line gone", time.time() - start
-    if row["test"].startswith("lint:"):
-        outcome = run_lint(root, limits[1])
-        return row, {"passed": "survived", "failed": "killed"}.get(outcome, outcome), time.time() - start
     binary, outcome = build_model(root, row["test"], limits[0])
     if outcome:
         return row, outcome, time.time() - start
@@ -351,8 +341,6 @@ def run_base(tests, build, limits):
     shutil.rmtree(root, ignore_errors=True)
     os.makedirs(root)
     shutil.copytree("rtl", os.path.join(root, "rtl"))
-    if kind == "lint":
-        return {tests[0]: run_lint(root, limits[1])}
     binary, outcome = build_model(root, tests[0], limits[0])
     results = {}
     for test in tests:
@@ -367,10 +355,8 @@ def check_tests(rows):
         known = {text.split()[0] for text in open(TOP_KNOWN) if text.strip() and not text.startswith("#")}
     problems = []
     for row in rows:
-        if row["test"] == "lint:full":
-            continue
         if row["test"].count(":") not in (1, 2) or row["test"].split(":")[0] not in ("top", "unit"):
-            problems.append(f"row {row['id']}: test {row['test']} is not kind:name[:seed] or lint:full")
+            problems.append(f"row {row['id']}: test {row['test']} is not kind:name[:seed]")
         elif test_line(row["test"]) is None:
             problems.append(f"row {row['id']}: test {row['test']} is not listed")
         elif row["test"].startswith("top:") and row["test"].split(":")[1] in known:
