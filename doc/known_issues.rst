@@ -49,12 +49,10 @@ place yet, or a weakness found by reasoning. The README carries the same list.
      - Idle channels are rescanned one per cycle and the pool estimate lags
        by up to two sweeps. A channel programmed below 59 bytes per 256
        cycles gets one segment per visit, which is more than its rate.
-   * - Only 7 of the 30 planted faults run in CI
-     - The rows of ``bl_segbuf``, ``bl_rxbuf`` and ``bl_ingress`` run
-       against their unit testbenches. The other 23 need a top-level build
-       each and run with ``make mutants-all``, which has not been run in
-       full. A partial run on an earlier revision found row 4 (a tunnel path
-       of ``bl_sched``) surviving its listed test.
+   * - Planted fault row 27 survives, so ``make mutants`` fails
+     - The row sets the flag that latches the local limits in ``bl_link``.
+       No test observes which limits the peer uses after a ``RESERVE`` or
+       ``POOL_CAP`` change before a fresh start.
    * - The go-back-N progress property is bounded at depth 36
        (``make formal``)
      - It did not close by induction within five minutes.

@@ -128,9 +128,9 @@ The same list, with reasons, is in `doc/known_issues.rst`.
 - The scheduler can take about 144 cycles to see returned credit under full
   load, and a channel programmed below 59 bytes per 256 cycles gets more than
   its rate.
-- Only the planted faults of `bl_segbuf`, `bl_rxbuf` and `bl_ingress` (7 of
-  30) run in CI. The other 23 need a top-level build each and run with
-  `make mutants-all`, which has not been run in full.
+- Planted fault row 27 (the local limit latch of `bl_link`) survives every
+  test, so `make mutants` fails. No test observes which limits the peer uses
+  after a `RESERVE` or `POOL_CAP` change before a fresh start.
 - The go-back-N progress property is bounded at depth 36 (`make formal`),
   and coverage is not measured.
 - The register tunnel's far side has no timeout of its own, and a read
