@@ -604,6 +604,11 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
      - each channel delivers at least 97% of its rate over 5,000 cycles,
        ``RATE_SUM`` reads 5,600
      - rate weighting under oversubscription
+   * - ``rate_weights_eight``
+     - as ``rate_weights`` with channels 0 to 7 only, RATE 1,433 on channel
+       0 and 500 on channels 1 to 7
+     - as ``rate_weights``, ``RATE_SUM`` reads 4,933
+     - rate weighting under oversubscription
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the

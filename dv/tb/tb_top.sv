@@ -2540,9 +2540,9 @@ module tb_top #(
     end
   endtask
 
-  // two heavy and fourteen light rated channels, all backlogged, so only the rate weighting
-  // gives the heavy ones their rate
-  task automatic test_rate_weights();
+  // heavy and light rated channels, all backlogged past the link rate, so only the rate
+  // weighting gives the heavy ones their rate
+  task automatic test_rate_weights(input int channels, input int heavy_count, input int heavy, input int light);
     int rate [N];
     int sum = 0;
     logic [N-1:0] backlog [2];
@@ -2551,7 +2551,7 @@ module tb_top #(
 
     set_ports(0, 100);
     for (int c = 0; c < N; c++) begin
-      rate[c] = c < 2 ? 1400 : 200;
+      rate[c] = c < heavy_count ? heavy : c < channels ? light : 0;
       sum += rate[c];
     end
     for (int d = 0; d < 2; d++) begin
@@ -2560,8 +2560,10 @@ module tb_top #(
       apb_wait(d);
     end
 
-    backlog[0] = '1;
-    backlog[1] = '1;
+    for (int c = 0; c < N; c++) begin
+      backlog[0][c] = c < channels;
+      backlog[1][c] = c < channels;
+    end
     start = cycle + 1500;
     stop = cycle + 6500;
     model.window_start = start;
@@ -2569,7 +2571,7 @@ module tb_top #(
     keep_backlogged(stop, backlog, 256, 1024, KEEP_FULL, 64);
 
     for (int d = 0; d < 2; d++) begin
-      for (int c = 0; c < N; c++) begin
+      for (int c = 0; c < channels; c++) begin
         real delivered = real'(model.window_bytes[d][c]) * 256.0 / real'(stop - start);
         result($sformatf("rate_%s_to_%s_channel_%0d", die_name(d), die_name(1 - d), c), delivered,
                "bytes/256cycles");
@@ -2686,7 +2688,8 @@ module tb_top #(
       "restart_b": test_link_restart(DIE_B);
       "malformed_segment": test_malformed_segment();
       "retrain_lost_init": test_retrain_lost_init();
-      "rate_weights": test_rate_weights();
+      "rate_weights": test_rate_weights(16, 2, 1400, 200);
+      "rate_weights_eight": test_rate_weights(8, 1, 1433, 500);
       default: error($sformatf("unknown test %s", test_name));
     endcase
 

@@ -128,9 +128,13 @@ The same list, with reasons, is in `doc/known_issues.rst`.
 - The scheduler can take about 144 cycles to see returned credit under full
   load, and a channel programmed below 59 bytes per 256 cycles gets more than
   its rate.
-- Planted fault row 27 (the local limit latch of `bl_link`) survives every
-  test, so `make mutants` fails. No test observes which limits the peer uses
-  after a `RESERVE` or `POOL_CAP` change before a fresh start.
+- Tests `rate_weights` and `rate_weights_eight` fail: when the backlogged
+  channels ask for more than the link carries, each gets an equal share
+  whatever its rate.
+- Planted fault rows 27 (the local limit latch of `bl_link`) and 33 (the
+  visit budget check of `bl_sched`) survive every test, so `make mutants`
+  fails. Row 33 can only be seen by the rate weighting tests, which fail on
+  the design itself.
 - The go-back-N progress property is bounded at depth 36 (`make formal`),
   and coverage is not measured.
 - The register tunnel's far side has no timeout of its own, and a read
