@@ -1,18 +1,5 @@
 #!/usr/bin/env python3
-"""Planted one-line RTL faults: draw the table once, then run each row.
-
-draw: picks lines with shuf (half control, half data) from the unit RTL and
-      applies the first operator of a fixed list that matches the line.
-replace: drops the rows whose line is gone from its file or that no longer
-      build, and draws one new row for each, from the same unit and of the
-      same kind.
-run:  applies each row to a copy of rtl/, builds it, and runs the row's test
-      on one seed. A failing test is a kill; a build error or a wall-clock
-      time-out is never one.
-hunt: runs every top-level test against the named rows, to find a test that
-      kills a survivor.
-eqy:  compares the unit of each named row with and without the fault.
-"""
+"""Planted one-line RTL faults, each applied to a copy of rtl/."""
 import argparse
 import csv
 import os
@@ -67,7 +54,7 @@ UNIT_TESTS = {
 # an elaboration check that fires ($error, $fatal) is a build error, not a kill
 BUILD_ERRORS = ["-Werror-USERERROR", "-Werror-USERFATAL"]
 
-# outcomes that fail the run; a survivor fails unless its row carries a waiver
+# outcomes that fail the run, besides a survivor without a waiver
 FAILING = {"no build", "build time-out", "time-out", "line gone", "test fails unmutated"}
 
 

@@ -458,8 +458,7 @@ module tb_top #(
     debt_previous_beat[d] = flit.flit_beat;
   endfunction
 
-  // the first segment header of a one-piece DATA flit rewritten with the CRC redone, so the receiver
-  // takes a good flit with a protocol error in it
+  // segment header rewrite with the CRC redone
   bit malformed_armed [2];
   int malformed_channel;
   logic [23:0] malformed_set;
@@ -2494,7 +2493,7 @@ module tb_top #(
         error("no one-piece DATA flit with the packet was sent");
         finish_test();
       end
-      // the segment is treated as padding, so its packet never arrives and its credit is not returned
+      // the receiver takes the rewritten segment as padding and never returns its credit
       foreach (model.expected[DIE_A][malformed_channel][i])
         model.expected[DIE_A][malformed_channel][i].may_lose = 1'b1;
       monitor[DIE_A].sent_class[malformed_class]--;
@@ -2513,8 +2512,8 @@ module tb_top #(
                       model.lost[DIE_A][malformed_channel], malformed_channel));
   endtask
 
-  // after a forced retrain both sides resume with seen set, so losing one side's first two INITs
-  // leaves the other side waiting for the answer to its next INIT
+  // both sides resume with seen set after a retrain, and losing the first two INITs of one side
+  // leaves the other waiting for the answer to its next INIT
   task automatic test_retrain_lost_init();
     logic [N-1:0] all [2];
 
@@ -2540,8 +2539,7 @@ module tb_top #(
     end
   endtask
 
-  // heavy and light rated channels, all backlogged past the link rate, so only the rate
-  // weighting gives the heavy ones their rate
+  // rated channels backlogged past the link rate
   task automatic test_rate_weights(input int channels, input int heavy_count, input int heavy, input int light);
     int rate [N];
     int sum = 0;
