@@ -66,6 +66,7 @@ include formal/formal.mk
 include model/model.mk
 include syn/synth.mk
 include scripts/mutants.mk
+include scripts/coverage.mk
 
 clean:
 	rm -rf $(BUILD)
