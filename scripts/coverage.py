@@ -8,6 +8,7 @@ import re
 import sys
 
 COVER_LABEL = re.compile(r"^\s*(c_\w+)\s*:\s*cover\s+property\b")
+UNITS = ("bl_ingress", "bl_segbuf", "bl_sched", "bl_flit_tx", "bl_flit_rx", "bl_rxbuf", "bl_link", "bl_tunnel")
 
 
 def read_points(path):
@@ -186,6 +187,20 @@ def main():
     for file_name, line_hit, line_total, branch_hit, branch_total, waived_count in rows:
         print(f"{file_name:32} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):6.1f} "
               f"{branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):6.1f} {waived_count:6}")
+
+    # per unit, with the RAM and clock-gate wrappers, the CRC and the top as shared
+    by_unit = collections.OrderedDict((unit, [0, 0, 0, 0]) for unit in UNITS + ("shared",))
+    for file_name, line_hit, line_total, branch_hit, branch_total, _ in rows:
+        stem = file_name[len("rtl/"):-len(".sv")]
+        unit = next((unit for unit in UNITS if stem == unit or stem.startswith(unit + "_")), "shared")
+        for index, value in enumerate((line_hit, line_total, branch_hit, branch_total)):
+            by_unit[unit][index] += value
+    print()
+    print(f"{'unit':32} {'lines':>13} {'%':>6} {'branches':>13} {'%':>6}")
+    for unit, (line_hit, line_total, branch_hit, branch_total) in by_unit.items():
+        print(f"{unit:32} {line_hit:6}/{line_total:<6} {percent(line_hit, line_total):6.1f} "
+              f"{branch_hit:6}/{branch_total:<6} {percent(branch_hit, branch_total):6.1f}")
+
     line_percent = percent(totals[0], totals[1])
     branch_percent = percent(totals[2], totals[3])
     print(f"{'total':32} {totals[0]:6}/{totals[1]:<6} {line_percent:6.1f} "

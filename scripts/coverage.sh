@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# run the top-level list and the unit seeds on the coverage builds, merge the
-# data and report rtl/ coverage. usage: coverage.sh BUILD_DIR TOP_LIST KNOWN UNIT...
+# run the top-level list, the MINIMAL_TESTS lines of it on the build without
+# options and the unit seeds on the coverage builds, merge the data and report
+# rtl/ coverage. usage: MINIMAL_TESTS="..." coverage.sh BUILD_DIR TOP_LIST KNOWN UNIT...
 set -u
 out=$1
 list=$2
@@ -19,6 +20,17 @@ awk -v dir="$out/data" '$1 !~ /^#/ && NF { print $0, "+verilator+coverage+file+"
   "$list" > "$out/top_list.txt"
 awk '{ sub(/^\+verilator\+coverage\+file\+/, "", $NF); print $NF }' "$out/top_list.txt" >> "$out/expected.txt"
 scripts/run_top.sh "$out/top/obj/tb_top" "$out/top_list.txt" "$known" "$out/top" "" || fail=1
+
+# main-path tests on the build without options
+minimal=${MINIMAL_TESTS:-}
+if [ -z "$minimal" ]; then
+  echo "FAIL MINIMAL_TESTS is empty"
+  fail=1
+fi
+awk -v dir="$out/data" -v names=" $minimal " '$1 !~ /^#/ && NF && index(names, " " $1 " ") {
+  print $0, "+verilator+coverage+file+" dir "/minimal_" $1 "_" $2 ".dat" }' "$list" > "$out/minimal_list.txt"
+awk '{ sub(/^\+verilator\+coverage\+file\+/, "", $NF); print $NF }' "$out/minimal_list.txt" >> "$out/expected.txt"
+scripts/run_top.sh "$out/minimal/obj/tb_top" "$out/minimal_list.txt" "$known" "$out/minimal" "$minimal" || fail=1
 
 # unit seeds, with the unit's own known issues beside the seeds file
 for unit in "${units[@]}"; do

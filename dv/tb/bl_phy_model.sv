@@ -24,6 +24,11 @@ module bl_phy_model #(
 
   // flags cleared in INIT payload byte 0 on the way through, with the CRC redone
   logic [7:0] init_clear[2];
+
+  // the next kind_rewrites flits of kind_from get kind_to, with the CRC redone
+  int kind_rewrites[2];
+  logic [2:0] kind_from[2];
+  logic [2:0] kind_to[2];
   bit previous_beat0[2];
   logic [255:0] previous_data[2];
 
@@ -62,6 +67,7 @@ module bl_phy_model #(
       end
       phy_latency[d] = latency[d];
       init_clear[d] = 8'h00;
+      kind_rewrites[d] = 0;
       for (int i = 0; i < MAX_LATENCY; i++) line[d][i] = '0;
     end
     o_train_done = 2'b00;
@@ -155,6 +161,13 @@ module bl_phy_model #(
       if (rewrite) begin
         rewritten[39:32] &= ~init_clear[d];
         entry[255:224] = crc32({entry[223:0], rewritten}, 60);
+      end
+      if (i_tx_valid[d] && !beat0 && kind_rewrites[d] > 0 && previous_data[d][2:0] == kind_from[d] &&
+          crc32({entry[223:0], previous_data[d]}, 60) == entry[255:224]) begin
+        rewrite = 1'b1;
+        rewritten[2:0] = kind_to[d];
+        entry[255:224] = crc32({entry[223:0], rewritten}, 60);
+        kind_rewrites[d]--;
       end
       previous_beat0[d] = beat0 && link_up;
       previous_data[d] = entry[255:0];

@@ -27,6 +27,14 @@ package bl_tb_pkg;
     PACE_SAMPLES
   } pace_mode_e;
 
+  // how a stream segment on the wire was closed
+  typedef enum int {
+    CLOSE_LAST,
+    CLOSE_NULL_LAST,
+    CLOSE_FULL,
+    CLOSE_HOLD
+  } close_kind_e;
+
   // shared testbench state
   longint cycle;
   int error_count;
@@ -544,6 +552,13 @@ package bl_tb_pkg;
     longint piece_flits[4];
     longint channel_bytes[18];
 
+    // counts for the cover points
+    longint nak_flits;
+    longint close_count[4];
+    logic [7:0] init_flags;
+    int init_pool;
+    longint init_flits;
+
     // efficiency window
     longint window_start = -1;
     longint window_end = -1;
@@ -632,6 +647,7 @@ package bl_tb_pkg;
       end
       if (header[31:30] != 2'b00) error($sformatf("%s: reserved header bits set, header 0x%08h", name, header));
       if (kind != 3'd1 && seq != 6'd0) error($sformatf("%s: nonzero seq in a kind %0d flit", name, kind));
+      if (flit_nak) nak_flits++;
       if (credit_class < NUM_CLASSES) freed_advertised[credit_class] = int'(header[29:22]);
       else error($sformatf("%s: credit class %0d out of range", name, credit_class));
 
@@ -652,6 +668,9 @@ package bl_tb_pkg;
         end
         3'd4: begin
           if (payload[0]) fresh_start();
+          init_flags = payload_byte(payload, 0);
+          init_pool = int'(payload_byte(payload, 10));
+          init_flits++;
           for (int n = 0; n < NUM_CLASSES; n++) freed_advertised[n] = int'(payload_byte(payload, 13 + n));
           for (int n = 47; n < FLIT_PAYLOAD; n++)
             if (payload_byte(payload, n) != 0) error($sformatf("%s: INIT payload byte %0d nonzero", name, n));
@@ -764,6 +783,12 @@ package bl_tb_pkg;
           tunnel_header_at[2 * (channel - 16) + int'(write)][offset]++;
         end
         if (channel < 16 && header[12]) eop[channel] = 1'b1;
+        if (channel < 16) begin
+          if (header[12] && length == 0) close_count[CLOSE_NULL_LAST]++;
+          else if (header[12]) close_count[CLOSE_LAST]++;
+          else if (length == FLIT_PAYLOAD) close_count[CLOSE_FULL]++;
+          else close_count[CLOSE_HOLD]++;
+        end
         if (channel < 16) sent_class[header[17] ? 16 + channel : channel]++;
         else sent_class[channel == 16 ? 32 : 33]++;
 

@@ -5,4 +5,5 @@ bl_axis_sink.sv
 bl_apb_master.sv
 bl_axil_manager.sv
 bl_axil_subordinate.sv
+bl_tb_cover.sv
 tb_top.sv

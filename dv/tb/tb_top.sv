@@ -30,12 +30,14 @@ module tb_top #(
   localparam logic [11:0] REG_LP_CTRL = 12'h034;
   localparam logic [11:0] REG_TUNNEL_TIMEOUT = 12'h038;
   localparam logic [11:0] REG_CNT_CRC_ERROR = 12'h100;
+  localparam logic [11:0] REG_CNT_PROTO_ERROR = 12'h10C;
   localparam logic [11:0] REG_CNT_SEG_DROP = 12'h110;
   localparam logic [11:0] REG_CNT_REPLAY = 12'h114;
   localparam logic [11:0] REG_CNT_RETRAIN = 12'h118;
   localparam logic [11:0] REG_CNT_PEER_RESET = 12'h11C;
   localparam logic [11:0] REG_CNT_TUNNEL_TIMEOUT = 12'h120;
   localparam logic [11:0] REG_CNT_TUNNEL_STALE = 12'h124;
+  localparam logic [11:0] REG_CNT_LAST = 12'h128;
   localparam logic [31:0] ID_VALUE = 32'h424C_4432;
 
   logic clk = 1'b0;
@@ -366,6 +368,19 @@ module tb_top #(
     .o_lp_ack(lp_ack)
   );
 
+  bl_tb_cover u_cover (
+    .i_clk(clk),
+    .i_rst_n(rst_n),
+    .i_psel(psel),
+    .i_penable(penable),
+    .i_pwrite(pwrite),
+    .i_paddr(paddr),
+    .i_pready(pready),
+    .i_prdata(prdata),
+    .i_pslverr(pslverr),
+    .i_link_state(link_state)
+  );
+
   // wire monitors on both transmit sides
   always @(posedge clk) begin
     for (int d = 0; d < 2; d++) begin
@@ -410,6 +425,8 @@ module tb_top #(
   longint debt_previous_beat [2];
 
   // ack delay of one die's DATA flits, seen at the other transmitter
+  longint seen_reset_cycle = -1;
+
   bit track_acks;
   int track_from;
   logic [5:0] ack_wait_seq [$];
@@ -685,6 +702,19 @@ module tb_top #(
       end
     end
   endfunction
+
+  // every counter of both dies, printed and seen by the cover points
+  task automatic read_counters();
+    for (int d = 0; d < 2; d++) begin
+      string line = "";
+      for (logic [11:0] address = REG_CNT_CRC_ERROR; address <= REG_CNT_LAST; address += 12'h4) begin
+        logic [31:0] value;
+        apb_read(d, address, value);
+        line = {line, $sformatf(" %0d", value)};
+      end
+      $display("die %s counters 0x100 to 0x128:%s", die_name(d), line);
+    end
+  endtask
 
   task automatic finish_test();
     if (finishing) return;
@@ -1191,6 +1221,57 @@ module tb_top #(
     drain(20000);
     expect_count(DIE_A, REG_CNT_CRC_ERROR, "CNT_CRC_ERROR", 4, 4);
     expect_count(DIE_A, REG_CNT_RETRAIN, "CNT_RETRAIN", 0, 0);
+  endtask
+
+  task automatic test_proto_kind();
+    logic [31:0] value;
+
+    // die B sends no stream data, so its flits are ACK flits, and three of them get an unknown kind
+    apb_write(DIE_A, REG_IRQ_ENABLE, 32'h4);
+    u_phy.kind_from[DIE_B] = 3'd2;
+    u_phy.kind_to[DIE_B] = 3'd7;
+    u_phy.kind_rewrites[DIE_B] = 3;
+    for (int i = 0; i < 3; i++) begin
+      for (int c = 0; c < N; c++) add_packet(DIE_A, c, 1, 200, KEEP_FULL);
+      drain(20000);
+    end
+    if (u_phy.kind_rewrites[DIE_B] != 0)
+      error($sformatf("%0d of 3 ACK flits left to rewrite", u_phy.kind_rewrites[DIE_B]));
+
+    expect_count(DIE_A, REG_CNT_PROTO_ERROR, "CNT_PROTO_ERROR", 3, 3);
+    expect_count(DIE_B, REG_CNT_PROTO_ERROR, "CNT_PROTO_ERROR", 0, 0);
+    expect_count(DIE_A, REG_CNT_CRC_ERROR, "CNT_CRC_ERROR", 0, 0);
+    apb_read(DIE_A, REG_IRQ_STATUS, value);
+    if (!value[2]) error($sformatf("die A IRQ_STATUS 0x%08h, bit 2 clear after protocol errors", value));
+    if (irq[DIE_A] !== 1'b1) error("die A: o_irq low with IRQ_STATUS bit 2 set and enabled");
+    no_errors_counted();
+  endtask
+
+  // die B is reset once die A has taken its first INIT (A sends seen, not yet ACTIVE), so A meets a
+  // fresh INIT with seen clear while it is fresh itself, which is not a peer reset
+  task automatic reset_when_seen(input int limit);
+    int waited = 0;
+    while (!(monitor[DIE_A].init_flits > 0 && monitor[DIE_A].init_flags[1] && !monitor[DIE_A].init_flags[5] &&
+             link_state[DIE_A] != STATE_ACTIVE) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit) begin
+      error("die A sent no INIT with seen set before it became ACTIVE");
+      return;
+    end
+    seen_reset_cycle = cycle;
+    reset_die(DIE_B, 40, 1'b0);
+  endtask
+
+  task automatic test_init_cross_reset();
+    if (seen_reset_cycle < 0) error("die B was not reset during the INIT exchange");
+    for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 0, 0);
+    test_traffic('1, 4, 1, 400, KEEP_RANDOM_LAST);
+    for (int d = 0; d < 2; d++) begin
+      expect_count(d, REG_CNT_REPLAY, "CNT_REPLAY", 0, 0);
+      expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+    end
   endtask
 
   task automatic test_seq_wrap_replay();
@@ -2417,7 +2498,14 @@ module tb_top #(
       join_none
     end
 
+    if (test_name == "init_cross_reset") begin
+      fork
+        reset_when_seen(5000);
+      join_none
+    end
+
     power_on();
+    if (test_name == "init_cross_reset") wait (seen_reset_cycle >= 0 || cycle > 5000);
     wait_link(5000);
     $display("cycle %0d: link ACTIVE", cycle);
 
@@ -2478,10 +2566,13 @@ module tb_top #(
       "egress_stall_all": test_egress_stall_all();
       "one_channel_rate": test_one_channel_rate();
       "tunnel_offsets": test_tunnel_offsets();
+      "proto_kind": test_proto_kind();
+      "init_cross_reset": test_init_cross_reset();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
     check_credits();
+    read_counters();
     finish_test();
   end
 
