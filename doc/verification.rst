@@ -86,6 +86,10 @@ die ``L`` edges later. ``L`` is 8 in each direction and is set by
      - ``init_clear[direction]`` clears those bits of INIT payload byte 0 and
        recomputes the CRC. A flit whose CRC was already wrong is passed
        unchanged.
+   * - kind rewrite
+     - the next ``kind_rewrites[direction]`` flits of kind
+       ``kind_from[direction]`` get kind ``kind_to[direction]``, with the CRC
+       recomputed, so the receiver sees a well-formed flit of an unknown kind
    * - low power
      - ``i_phy_lp_ack`` rises on both sides once both request, every beat in
        flight has been delivered and neither side drives a beat, and at the
@@ -137,7 +141,9 @@ At the end of every test all sources have emptied their queues, every
 outstanding packet has arrived (a drain watchdog fails the test otherwise),
 no egress port is inside a packet, and 700 further cycles show no extra
 packet. The report prints per direction and channel the packets sent,
-received, lost and cut short, and the bytes delivered.
+received, lost and cut short, and the bytes delivered. After the credit check
+every test reads the eleven counters of both dies and prints them, so the
+cover points below see every counter's final value.
 
 Wire monitor
 ~~~~~~~~~~~~
@@ -567,6 +573,21 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        requests 0 to 43, read responses 0 to 47 and write responses 0 to 51
        (53 minus the segment length), none beyond
      - design review (area revision), finding 14
+   * - ``proto_kind``
+     - ``IRQ_ENABLE`` bit 2 set on A, traffic from A only, so B sends ACK
+       flits. The PHY model gives three of them kind 7 with a good CRC
+     - every packet exact, credits balanced, A counts exactly 3 protocol
+       errors and no CRC error, B none, ``IRQ_STATUS`` bit 2 and ``o_irq``
+       high on A, no replay, retrain or segment drop
+     - unknown flit kind
+   * - ``init_cross_reset``
+     - at bring-up, B is reset for 40 cycles in the cycle that A sends its
+       first INIT with seen set, before A is ACTIVE, then 4 packets per
+       port each way
+     - both dies ACTIVE, ``CNT_PEER_RESET`` zero on both (A was still fresh,
+       so the fresh INIT with seen clear is not a peer reset), every packet
+       exact, no replay or segment drop
+     - INIT crossing a reset during bring-up
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the
@@ -909,3 +930,195 @@ buffers.
        most 2 cycles in a row
    * - ports 0 to 3 in the 100 cycles after their reads resume
      - 17.9 to 19.0 bytes per cycle together
+
+Coverage
+--------
+
+``make coverage`` builds the top-level testbench (the full build and the
+build without options) and the four unit testbenches with Verilator line
+coverage and cover points (``--coverage-line --coverage-user``). Every line of
+``dv/tests/top_tests.txt`` runs on the full build, and the tests of ``make
+top-minimal`` run on the build without options, together with
+``tunnel_one_sided``, which there drives the subordinate port of a die built
+without the tunnel. Every seed of each unit's ``seeds`` file runs as well,
+and each run is made once. The data are merged with ``verilator_coverage``,
+and ``scripts/coverage.py`` reports the line and branch coverage of each file
+in ``rtl/bl_d2d.f``, of each unit and in total. The pass rule of every run is
+that of ``make top`` and ``make unit``, so the target also fails on any test
+failure that is not a known issue. It fails as well when:
+
+- the total line or branch coverage is below 90%,
+- a cover point below was not hit,
+- a run left no data file, or a file of ``rtl/bl_d2d.f`` has no points and
+  no waiver,
+- a waiver no longer finds its text on its first line, or matches no point.
+
+Verilator places a line point on every run of statements that execute
+together, which includes every ``case`` item, and a branch point on each arm
+of every ``if`` and conditional operator in procedural code. Continuous
+assignments carry no points. Points are counted per source location, so a
+line of a module that is instantiated sixteen times counts once and is
+covered when any instance reaches it. Note that Verilator 5.052 never
+counts an ``if`` arm that ends in ``return`` inside a function, which a
+ten-line example shows (the arm is taken three times and zero is recorded).
+
+The report, the list of uncovered points, lcov data (``merged.info``) and an
+annotated copy of every source are written to ``build/coverage``.
+
+Results
+~~~~~~~
+
+The figures below were measured by ``make coverage`` on the RTL of commit
+``91b07a7``. The first column counts every point, the others leave out the
+waived ones.
+
+.. list-table::
+   :header-rows: 1
+
+   * - unit
+     - lines, no waivers
+     - lines
+     - branches, no waivers
+     - branches
+   * - ``bl_ingress``
+     - 100%
+     - 63 of 63
+     - 100%
+     - 48 of 48
+   * - ``bl_segbuf``
+     - 100%
+     - 172 of 172
+     - 98.1%
+     - 52 of 52
+   * - ``bl_sched``
+     - 100%
+     - 200 of 200
+     - 100%
+     - 118 of 118
+   * - ``bl_flit_tx``
+     - 98.2%
+     - 329 of 329
+     - 99.3%
+     - 134 of 134
+   * - ``bl_flit_rx``
+     - 97.9%
+     - 93 of 95
+     - 100%
+     - 48 of 48
+   * - ``bl_rxbuf``
+     - 100%
+     - 189 of 189
+     - 98.2%
+     - 108 of 108
+   * - ``bl_link``
+     - 100%
+     - 95 of 95
+     - 94.4%
+     - 32 of 32
+   * - ``bl_tunnel``
+     - 100%
+     - 420 of 420
+     - 100%
+     - 124 of 124
+   * - wrappers, CRC and top
+     - 66.7%
+     - 26 of 26
+     - 85.7%
+     - 12 of 12
+   * - total
+     - 98.7%
+     - 99.9%
+     - 98.8%
+     - 100%
+
+Every cover point was hit. The two uncovered lines are the protocol-error
+count in ``bl_flit_rx`` for more than four errors in one cycle, which no test
+produces. Before ``proto_kind`` and ``init_cross_reset`` were added, and
+without the build without options, lines stood at 98.4% and branches at 98.8%
+with no waivers. The whole target took 25 minutes with ``JOBS=2`` on a
+shared machine, of which the two top-level builds took about 20 and the 138
+runs 4.4.
+
+Waivers
+~~~~~~~
+
+``dv/tests/coverage_waivers`` holds one line per exclusion:
+``file:lines | text on the first line | reason``, with ``*`` for a whole file.
+A waiver removes every point on its lines.
+
+.. list-table::
+   :header-rows: 1
+
+   * - kind
+     - waivers
+   * - files without points (``bl_pkg``, ``bl_ingress``)
+     - 2
+   * - constant functions evaluated at elaboration (CRC matrix and start
+       value)
+     - 2
+   * - ``if`` arms ending in ``return`` inside a function, not counted by
+       Verilator
+     - 3
+   * - conditions that the design rules out (replay timer saturation, INIT
+       period with a request waiting, RETRAIN timer at zero)
+     - 3
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points of the test plan are SVA covers in
+``dv/tb/bl_tb_cover.sv``. Each is hit when the event occurs in either
+direction in any run of the top-level lists. The last column counts the runs
+that hit it, out of the 88 top-level runs. Wire events come from the wire
+monitor on the transmit side, and counter events from an APB read that
+returns a nonzero value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - cover point
+     - event
+     - runs that hit it
+   * - ``c_close_last``
+     - a stream segment with eop and data (close at TLAST)
+     - 86
+   * - ``c_close_null_last``
+     - a zero-length stream segment with eop (all-null TLAST beat)
+     - 2
+   * - ``c_close_full``
+     - a 56-byte stream segment without eop (close at 56 bytes)
+     - 71
+   * - ``c_close_hold``
+     - a shorter stream segment without eop (hold timer)
+     - 57
+   * - ``c_nak``
+     - a flit with the NAK bit set
+     - 25
+   * - ``c_replay``
+     - a DATA flit sent again with a seq already sent
+     - 21
+   * - ``c_duplicate``
+     - ``CNT_DUP_FLIT`` nonzero
+     - 6
+   * - ``c_peer_reset``
+     - ``CNT_PEER_RESET`` nonzero
+     - 10
+   * - ``c_lp_entry``
+     - ``o_link_state`` enters LP
+     - 6
+   * - ``c_lp_wake``
+     - ``o_link_state`` returns from LP to ACTIVE
+     - 4
+   * - ``c_tunnel_timeout``
+     - ``CNT_TUNNEL_TIMEOUT`` nonzero
+     - 2
+   * - ``c_pool_exhausted``
+     - a sender's pool segments not yet advertised as freed reach the pool
+       size in the receiver's INIT, with both dies ACTIVE for 300 cycles
+     - 1
+   * - ``c_admission_refused``
+     - a write to ``RATE[c]`` completes with PSLVERR
+     - 2
+   * - ``c_time_dropped``
+     - ``CNT_TIME_DROPPED`` nonzero
+     - 3

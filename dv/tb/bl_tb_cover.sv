@@ -26,26 +26,27 @@ module bl_tb_cover (
   // the credit view is trusted only once both INIT vectors of a fresh start have passed
   localparam int SETTLE_CYCLES = 300;
 
-  logic close_last;
-  logic close_null_last;
-  logic close_full;
-  logic close_hold;
-  logic nak;
-  logic replay;
-  logic duplicate;
-  logic peer_reset;
-  logic lp_entry;
-  logic lp_wake;
-  logic tunnel_timeout;
-  logic pool_exhausted;
-  logic admission_refused;
-  logic time_dropped;
+  // start low, because the covers sample them before the first clock edge that writes them
+  logic close_last = 1'b0;
+  logic close_null_last = 1'b0;
+  logic close_full = 1'b0;
+  logic close_hold = 1'b0;
+  logic nak = 1'b0;
+  logic replay = 1'b0;
+  logic duplicate = 1'b0;
+  logic peer_reset = 1'b0;
+  logic lp_entry = 1'b0;
+  logic lp_wake = 1'b0;
+  logic tunnel_timeout = 1'b0;
+  logic pool_exhausted = 1'b0;
+  logic admission_refused = 1'b0;
+  logic time_dropped = 1'b0;
 
-  longint seen_close[2][4];
-  longint seen_nak[2];
-  longint seen_replay[2];
-  logic [2:0] state_previous[2];
-  int active_cycles;
+  longint seen_close[2][4] = '{default: 0};
+  longint seen_nak[2] = '{default: 0};
+  longint seen_replay[2] = '{default: 0};
+  logic [2:0] state_previous[2] = '{default: 3'd0};
+  int active_cycles = 0;
 
   function automatic bit counter_read(int d, logic [11:0] address);
     return i_rst_n[d] && i_psel[d] && i_penable[d] && i_pready[d] && !i_pwrite[d] && !i_pslverr[d] &&

@@ -714,6 +714,8 @@ module tb_top #(
       end
       $display("die %s counters 0x100 to 0x128:%s", die_name(d), line);
     end
+    // the covers see the last read one edge later
+    repeat (2) @(posedge clk);
   endtask
 
   task automatic finish_test();
