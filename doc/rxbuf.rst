@@ -147,10 +147,9 @@ per beat.
 
 A port fetches its next segment with one metadata read and, when the list
 holds more than one segment, one link read of the list head. One port per
-cycle is served, round robin from the last port served. Ports whose last beat
-is granted or landing go ahead of the others, so a streaming port does not
-wait behind idle ones, and they take the same round robin among themselves.
-A port fetches in the cycle its last
+cycle is served, round robin from the last port served, except that a port
+whose last beat is granted or landing goes first, so a streaming port does not
+wait behind idle ones. A port fetches in the cycle its last
 beat is granted, or in the cycle that beat lands, or as soon as it has no
 segment, and the fetched segment loads in the cycle the beat lands. If the
 beat does not land, the fetch is discarded and repeated. In the cycle of the
@@ -174,46 +173,35 @@ second word, or its only word when the shift is zero. Reading both words for
 every beat would cap the seven banks at three two-word beats per cycle, below
 what 15 busy ports need. A lane serves any port and reads any bank.
 
-A new binding starts in one of three ways:
+A new binding starts in one of two ways:
 
 * a direct beat, which reads the first word through a first-word path that
   all lanes share and the second word through the lane
 * a prime, which reads only the first word into the kept word, after which
   the beat follows as a continuing beat of one bank (a prime with shift zero
   reads nothing)
-* a bare binding with no read, after which the lane primes itself as a bound
-  lane
 
 Lanes that stream in step hold every other bank, so a port that waits for two
 adjacent free banks can wait for a whole segment. A prime needs one bank and
 costs no more than one cycle of waiting.
 
-Each cycle the bound lanes are served first, lowest lane first, and among
-them the lanes that took a beat in the last cycle go ahead of the others. A
-bound lane is granted when its port requests, its bank is free and the beat
-does not break the end rule below. Two bound ports collide only while they
-are at the same word, and the winner moves on, so this order cannot starve a
-lane.
+Each cycle the bound lanes are served first, lowest lane first. A bound lane
+is granted when its port requests, its bank is free and the beat does not
+break the end rule below. Two bound ports collide only while they are at the
+same word, and the winner moves on, so the fixed order cannot starve a lane.
+A lane whose port does not request in a cycle is released, which covers a
+drop, a stall and the gap between segments. A lane is also released after it
+is granted the last beat of its segment.
 
-The first beat of a segment that loads in this cycle (the early request, see
-Egress) comes after the lanes that streamed and before the other bound lanes.
-If its two banks are free it is a direct beat, otherwise it is a prime, or a
-bare binding when its first bank is taken too. It takes the lane its port
-kept, or else any free lane. After the bound lanes, two new bindings are made per cycle. The
-first goes to the early request, or else to the next waiting port in a
+After the bound lanes, two new bindings are made per cycle, each on the lowest
+free lane. The first goes to a port whose next segment loads in this cycle,
+because it has just given up its lane, or else to the next waiting port in a
 priority order that rotates every cycle, as a direct beat if its banks are
 free or a prime if only its first bank is. The second goes to the last
 waiting port in the same order and is always a prime, so only the first
 binding uses the first-word path. A rotation from the last port bound instead
 lets later segments pass one that arrived first, which lengthens the worst
 latency.
-
-A lane is released when its port neither requests nor keeps it. A port keeps
-its lane between two segments while it has a segment listed or a fetch
-returning, so a port that streams does not compete for a lane at each segment
-boundary. A port that has dropped a beat and waits for its register to empty
-keeps nothing. A lane is also released after it is granted the last beat of a
-segment when its port has no further segment listed.
 
 The lane merges its first and second word byte by byte (bytes at or above the
 shift from the first word, the rest from the second) and rotates the result
@@ -225,9 +213,9 @@ word is a 64-bit register clock gated by the lane's grant.
 Granted beats end at most two segments per cycle, and fewer when the release
 queue (see Credits) may not have room. A port alone takes a beat in every
 cycle. Beside 15 busy ports with random egress stalls, a backlogged port
-loses cycles to bank collisions, to a fetch that misses its cycle and to the
-prime at some segment boundaries, and the unit testbench measures 0.84 to
-0.93 beats per cycle for it.
+loses cycles at its segment boundaries, because its last beat, its fetch and
+its next binding each compete with theirs, and the unit testbench measures
+0.63 to 0.86 beats per cycle for it.
 
 Output register
 ~~~~~~~~~~~~~~~

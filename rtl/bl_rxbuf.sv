@@ -136,7 +136,6 @@ module bl_rxbuf #(
   slot_t    [ NUM_CHANNELS-1:0]                    port_slot;
   logic     [ NUM_CHANNELS-1:0][              2:0] port_shift;
   logic     [ NUM_CHANNELS-1:0]                    port_pool;
-  logic     [ NUM_CHANNELS-1:0]                    port_keep;
   logic     [ NUM_CHANNELS-1:0]                    port_grant;
   logic     [ NUM_CHANNELS-1:0]                    port_land;
 
@@ -316,17 +315,17 @@ module bl_rxbuf #(
   assign link_wr_addr = port_tail[link_channel];
 
   // Segment fetch, one port per cycle, round robin from the last port served.
-  // Ports whose last beat is granted or landing go first, so a streaming port
-  // does not wait behind idle ones. Up to four such ports can meet, and they
-  // take the same round robin, so none of them waits on a fixed order.
+  // A port whose last beat is granted or landing goes first, so a streaming
+  // port does not wait behind idle ones. Ends are granted one per cycle, so
+  // at most two such ports meet.
   always_comb begin
     logic [NUM_CHANNELS-1:0] upper;
     logic [NUM_CHANNELS-1:0] search;
     logic seen;
-    search = (port_fetch_urgent != '0) ? port_fetch_urgent : port_fetch_req;
-    upper  = search & fetch_after_r;
-    if (upper != '0) begin
-      search = upper;
+    upper  = port_fetch_req & fetch_after_r;
+    search = (upper != '0) ? upper : port_fetch_req;
+    if (port_fetch_urgent != '0) begin
+      search = port_fetch_urgent;
     end
     seen = 1'b0;
     for (int p = 0; p < NUM_CHANNELS; p++) begin
@@ -439,7 +438,6 @@ module bl_rxbuf #(
         .o_slot         (port_slot[p]),
         .o_shift        (port_shift[p]),
         .o_pool         (port_pool[p]),
-        .o_keep         (port_keep[p]),
         .i_grant        (port_grant[p]),
         .i_lane_sel     (lane_sel),
         .i_lane_data    (lane_data),
@@ -467,7 +465,6 @@ module bl_rxbuf #(
       .i_end             (port_end),
       .i_slot            (port_slot),
       .i_shift           (port_shift),
-      .i_keep            (port_keep),
       .i_end_room        (end_room),
       .i_early           (port_early),
       .i_early_word      (load_word),

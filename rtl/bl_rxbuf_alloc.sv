@@ -18,7 +18,6 @@ module bl_rxbuf_alloc #(
     input  logic [NUM_PORTS-1:0]                 i_end,
     input  logic [NUM_PORTS-1:0][SLOT_WIDTH-1:0] i_slot,
     input  logic [NUM_PORTS-1:0][           2:0] i_shift,
-    input  logic [NUM_PORTS-1:0]                 i_keep,
     input  logic [          1:0]                 i_end_room,
     output logic [NUM_PORTS-1:0]                 o_grant,
 
@@ -70,26 +69,17 @@ module bl_rxbuf_alloc #(
   logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] bound_port_nxt;
   logic     [ NUM_LANES-1:0][SLOT_WIDTH-1:0] bound_slot_r;
   logic     [ NUM_LANES-1:0][           2:0] bound_shift_r;
-  logic     [ NUM_LANES-1:0]                 bound_primed_r;
-  logic     [ NUM_LANES-1:0]                 bound_primed_nxt;
-  logic     [ NUM_LANES-1:0]                 held_prime;
-  logic     [ NUM_LANES-1:0]                 held_beat;
   logic     [ NUM_PORTS-1:0]                 bound_ports;
   request_t [ NUM_LANES-1:0]                 held;
   logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] held_needs;
   logic     [ NUM_LANES-1:0]                 held_grant;
   logic     [ NUM_LANES-1:0]                 lane_free;
-  logic     [ NUM_LANES-1:0]                 lane_kept;
-  logic     [ NUM_LANES-1:0]                 streak_r;
-  logic     [ NUM_LANES-1:0]                 early_lane;
-  logic     [ NUM_LANES-1:0]                 early_lane_any;
   logic     [ NUM_BANKS-1:0]                 held_used;
   logic     [           1:0]                 held_ends;
   logic                                      end_free;
   logic     [ NUM_PORTS-1:0]                 wanting;
   logic     [ NUM_PORTS-1:0]                 direct;
   logic     [ NUM_PORTS-1:0]                 primable;
-  logic                                      early_first;
   logic                                      early_direct;
   logic                                      early_primable;
   request_t                                  early;
@@ -98,7 +88,6 @@ module bl_rxbuf_alloc #(
   logic     [ NUM_PORTS-1:0]                 new_pick;
   request_t                                  fresh;
   logic                                      fresh_direct;
-  logic                                      fresh_read;
   logic     [ NUM_BANKS-1:0]                 fresh_needs;
   logic     [ NUM_LANES-1:0]                 fresh_lane;
   logic                                      fresh_grant;
@@ -200,7 +189,7 @@ module bl_rxbuf_alloc #(
   // A bound lane serves its port for the rest of a segment and keeps the
   // second word of each beat, which is the first word of the next beat. A
   // continuing beat then reads one bank: its second word, or its only word
-  // when the shift is zero. A lane bound without a read primes itself first.
+  // when the shift is zero.
   always_comb begin
     bound_ports = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
@@ -208,55 +197,30 @@ module bl_rxbuf_alloc #(
       held[l].valid = held[l].valid && bound_r[l] && !i_flush;
       held[l].slot = bound_slot_r[l];
       held[l].shift = bound_shift_r[l];
-      held_prime[l] = !bound_primed_r[l] && held[l].shift != '0;
-      held_needs[l] = held_prime[l] ? bank_of(held[l].word) : second_of(held[l].word, held[l].two) |
+      held_needs[l] = second_of(held[l].word, held[l].two) |
           ((held[l].shift == '0) ? bank_of(held[l].word) : '0);
-      lane_kept[l] = bound_r[l] && !i_flush && (bound_port_r[l] & (i_req | i_early | i_keep)) != '0;
-      early_lane[l] = bound_r[l] && (bound_port_r[l] & i_early) != '0;
-      lane_free[l] = !lane_kept[l];
+      lane_free[l] = !held[l].valid;
       bound_ports = bound_ports | (bound_r[l] ? bound_port_r[l] : '0);
     end
   end
 
-  // Bound lanes go first, lowest lane first, and among them those that took
-  // a beat in the last cycle go ahead of the others. Two bound ports collide
-  // only while they are at the same word, and the one that wins moves on, so
-  // this order cannot starve a lane, and a port that takes every beat loses
-  // none to a lane that has just started or stalled. Granted beats end at most
-  // i_end_room segments, which the release queue can take.
-  // The first beat of a segment that loads in this cycle comes after the
-  // streaming lanes and before the others, because its port has just released
-  // a lane or keeps one for it, so a port that streams keeps its rate across
-  // segments.
+  // Bound lanes go first, lowest lane first. Two bound ports collide only
+  // while they are at the same word, and the one that wins moves on, so a
+  // fixed order cannot starve a lane. Granted beats end at most i_end_room
+  // segments, which the release queue can take.
   always_comb begin
-    logic [NUM_LANES-1:0] order;
     held_used  = '0;
     held_ends  = '0;
     held_grant = '0;
-    early_first = 1'b0;
-    early_lane_any = (early_lane != '0) ? early_lane : lowest_lane(lane_free);
-    for (int pass = 0; pass < 2; pass++) begin
-      order = (pass == 0) ? streak_r : ~streak_r;
-      if (pass == 1) begin
-        early_first = i_early != '0 && !i_flush && early_lane_any != '0 &&
-            (fresh_needs_of(i_early_word, i_early_two) & held_used) == '0 &&
-            !(i_early_end && held_ends >= i_end_room);
-        if (early_first) begin
-          held_used = held_used | fresh_needs_of(i_early_word, i_early_two);
-          held_ends = held_ends + 2'(i_early_end);
-        end
-      end
-      for (int l = 0; l < NUM_LANES; l++) begin
-        if (order[l] && held[l].valid && (held_needs[l] & held_used) == '0 &&
-            !(held[l].is_end && !held_prime[l] && held_ends >= i_end_room)) begin
-          held_grant[l] = 1'b1;
-          held_used = held_used | held_needs[l];
-          held_ends = held_ends + 2'(held[l].is_end && !held_prime[l]);
-        end
+    for (int l = 0; l < NUM_LANES; l++) begin
+      if (held[l].valid && (held_needs[l] & held_used) == '0 &&
+          !(held[l].is_end && held_ends >= i_end_room)) begin
+        held_grant[l] = 1'b1;
+        held_used = held_used | held_needs[l];
+        held_ends = held_ends + 2'(held[l].is_end);
       end
     end
-    held_beat = held_grant & ~held_prime;
-    end_free  = held_ends < i_end_room;
+    end_free = held_ends < i_end_room;
   end
 
   // A waiting port fits when its first beat finds its banks free (direct), or
@@ -267,9 +231,7 @@ module bl_rxbuf_alloc #(
   // takes. A prime of a beat with shift zero reads nothing.
   // The first beat of a segment that loads in this cycle is requested from the
   // load bus, so a port streams across segments without a gap. At most one
-  // port loads per cycle. That port takes a lane even when neither fits, and
-  // the lane primes itself later, so a port that streams keeps a lane from
-  // one segment to the next instead of waiting behind every other port.
+  // port loads per cycle.
   always_comb begin
     early.valid = 1'b1;
     early.word = i_early_word;
@@ -277,7 +239,8 @@ module bl_rxbuf_alloc #(
     early.is_end = i_early_end;
     early.slot = i_early_slot;
     early.shift = i_early_shift;
-    early_direct = early_first;
+    early_direct = (fresh_needs_of(i_early_word, i_early_two) & held_used) == '0 &&
+        !(i_early_end && !end_free);
     early_primable = (prime_needs_of(i_early_word, i_early_shift) & held_used) == '0;
     for (int p = 0; p < NUM_PORTS; p++) begin
       direct[p] = (fresh_needs_of(i_word[p], i_two[p]) & held_used) == '0 &&
@@ -288,7 +251,7 @@ module bl_rxbuf_alloc #(
         primable[p] = early_primable;
       end
     end
-    wanting = ((i_req & ~bound_ports) | i_early) & {NUM_PORTS{!i_flush}};
+    wanting = (i_req | i_early) & ~bound_ports & {NUM_PORTS{!i_flush}};
   end
 
   // The first binding goes to the next waiting port with a priority that
@@ -302,7 +265,7 @@ module bl_rxbuf_alloc #(
     logic [NUM_PORTS-1:0] waiting;
     logic [NUM_PORTS-1:0] upper;
     logic [NUM_PORTS-1:0] lower;
-    waiting = wanting & ((direct | primable) | i_early);
+    waiting = wanting & (direct | primable);
     for (int p = 0; p < NUM_PORTS; p++) begin
       upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
@@ -312,11 +275,10 @@ module bl_rxbuf_alloc #(
     end
     fresh = ((new_pick & i_early) != '0) ? early : request_of(new_pick, 1'b1);
     fresh_direct = (new_pick & direct) != '0;
-    fresh_read = (new_pick & (direct | primable)) != '0;
     fresh_needs = fresh_direct ? fresh_needs_of(fresh.word, fresh.two) :
-        fresh_read ? prime_needs_of(fresh.word, fresh.shift) : '0;
-    fresh_lane = ((new_pick & i_early) != '0) ? early_lane_any : lowest_lane(lane_free);
-    fresh_grant = (new_pick != '0) && (fresh_lane != '0);
+        prime_needs_of(fresh.word, fresh.shift);
+    fresh_lane = lowest_lane(lane_free);
+    fresh_grant = (new_pick != '0) && (lane_free != '0);
 
     waiting = wanting & primable & ~i_early;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -333,13 +295,12 @@ module bl_rxbuf_alloc #(
   always_comb begin
     o_grant = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_beat[l] = held_beat[l] || (fresh_grant && fresh_lane[l] && fresh_direct);
-      lane_prime[l] = (held_grant[l] && held_prime[l]) ||
-          (fresh_grant && fresh_lane[l] && !fresh_direct && fresh_read) ||
+      lane_beat[l] = held_grant[l] || (fresh_grant && fresh_lane[l] && fresh_direct);
+      lane_prime[l] = (fresh_grant && fresh_lane[l] && !fresh_direct) ||
           (second_grant && second_lane[l]);
       lane_grant[l] = lane_beat[l] || lane_prime[l];
       lane_port[l] = '0;
-      if (held_beat[l]) begin
+      if (held_grant[l]) begin
         lane_port[l] = bound_port_r[l];
       end else if (lane_beat[l]) begin
         lane_port[l] = new_pick;
@@ -362,18 +323,15 @@ module bl_rxbuf_alloc #(
   // binding state
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
-      bound_nxt[l] = lane_kept[l] && !(held_beat[l] && held[l].is_end && (bound_port_r[l] & i_keep) == '0);
+      bound_nxt[l] = held[l].valid && !(held_grant[l] && held[l].is_end);
       bound_port_nxt[l] = bound_port_r[l];
-      bound_primed_nxt[l] = bound_primed_r[l] || held_grant[l];
       if (fresh_grant && fresh_lane[l]) begin
         bound_nxt[l] = !(fresh_direct && fresh.is_end);
         bound_port_nxt[l] = new_pick;
-        bound_primed_nxt[l] = fresh_read;
       end
       if (second_grant && second_lane[l]) begin
         bound_nxt[l] = 1'b1;
         bound_port_nxt[l] = second_pick;
-        bound_primed_nxt[l] = 1'b1;
       end
     end
   end
@@ -381,19 +339,15 @@ module bl_rxbuf_alloc #(
   always_ff @(posedge i_clk) begin
     bound_port_r <= bound_port_nxt;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if ((fresh_grant && fresh_lane[l]) || (second_grant && second_lane[l])) begin
+      if (lane_grant[l] && !held_grant[l]) begin
         bound_slot_r[l]  <= lane_request[l].slot;
         bound_shift_r[l] <= lane_request[l].shift;
       end
     end
     if (!i_rst_n || i_flush) begin
       bound_r <= '0;
-      bound_primed_r <= '0;
-      streak_r <= '0;
     end else begin
       bound_r <= bound_nxt;
-      bound_primed_r <= bound_primed_nxt;
-      streak_r <= lane_beat;
     end
   end
 

@@ -42,7 +42,6 @@ module bl_rxbuf_port #(
     output logic [SLOT_WIDTH-1:0] o_slot,
     output logic [           2:0] o_shift,
     output logic                  o_pool,
-    output logic                  o_keep,
     input  logic                  i_grant,
 
     input  logic [NUM_LANES-1:0]                              i_lane_sel,
@@ -279,11 +278,6 @@ module bl_rxbuf_port #(
   assign o_slot = cur_r.slot;
   assign o_shift = cur_r.shift;
   assign o_pool = cur_r.pool;
-
-  // a port with more segments to read keeps its lane between them, unless it
-  // has dropped a beat and waits for its register to empty
-  assign o_keep = (list_valid_r || fetch_r) && !i_flush && !close_pending_r
-      && !(skip_r && out_valid_r);
 
   // landing
   // A beat the register cannot take is dropped and read again later. The beat
