@@ -1035,3 +1035,39 @@ that leaves, a new line of the same unit and kind is drawn with ``shuf``
 (seed 2027), skipping lines that do not build, and gets the unit's default
 test. Rows are otherwise never removed, and later draws only add rows.
 
+The last full run took 1,038 s with ``MUTANT_JOBS=3`` on a machine shared
+with other builds. Rows took 33 to 163 s each, 2,796 s in all, and each
+build uses one core, so eight jobs should take about 7 to 9 minutes. It
+killed 27 rows. Row 4 survived with its waiver, and rows 27 and 33 survived
+(see the known issues), so the run failed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - rows
+     - killed by
+   * - 1, 7, 11, 25
+     - ``all_channels``
+   * - 2, 5, 12, 34, 35
+     - ``rate_quad``
+   * - 8, 18, 20
+     - ``reset_a``
+   * - 15
+     - ``retrain``
+   * - 19, 21, 24
+     - ``restart_a``
+   * - 23
+     - ``retrain_lost_init``
+   * - 30
+     - ``malformed_segment``
+   * - 36
+     - ``apb_registers``
+   * - 37
+     - ``latency`` (82 cycles against the limit of 80)
+   * - 9, 16, 29
+     - ``tb_segbuf_alloc``, seed 1
+   * - 14, 28
+     - ``tb_rxbuf``, seed 1
+   * - 31, 32
+     - ``tb_ingress``, seed 1
+
