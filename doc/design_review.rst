@@ -237,23 +237,20 @@ model and trial mappings.
        estimate.
      - ``make synth`` (cells per unit); ``make top`` tests
        ``egress_stall_all`` (random stalls on every port at full rate) and
-       ``one_channel_rate`` (one port at a beat per cycle). Open: the RX
-       buffer with one output register per port is not in the design yet,
-       because it raised the worst latency past 80 cycles, and
-       ``one_channel_rate`` fails on the present RX buffer (see the known
-       issues).
+       ``one_channel_rate`` (one port at a beat per cycle); ``make
+       unit-rxbuf`` (16 ports with random stalls, drops with credit return).
+       The units stay over their budgets (see the known issues).
    * - 14
      - Without the receiver's rotator, a tunnel segment is not realigned for
        ``bl_tunnel``.
      - medium
      - The receiver extracts a tunnel segment with a word select and one
        funnel shift.
-     - Open: the receiver in the design still realigns every piece with
-       its rotator, and the rework that extracts tunnel segments this way is
-       not in the design yet, together with the RX buffer rework. The
-       transmitter now opens a flit for every tunnel segment, so at the top
-       level only offset 0 occurs, and ``make top`` test ``tunnel_offsets``
-       fails its coverage of the other offsets (a known issue).
+     - ``make unit-flit_rx_unpack`` (stream and tunnel headers at every
+       offset from 0 to 53, from its own model). At the top level only
+       offset 0 occurs, because the transmitter opens a flit for every
+       tunnel segment, so ``make top`` test ``tunnel_offsets`` fails its
+       coverage of the other offsets (a known issue).
    * - 15
      - A replay of two three-piece flits raises the piece debt to one, and an
        already planned three-piece flit would raise it to two.
