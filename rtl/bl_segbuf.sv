@@ -59,6 +59,7 @@ module bl_segbuf #(
 
   // write arbiters, one per bank
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_req;
+  logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_waiting;
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] bank_grant;
   logic [SEGBUF_BANKS-1:0][NUM_CHANNELS-1:0] select_r;
   logic [SEGBUF_BANKS-1:0][   ROW_WIDTH-1:0] addr_nxt;
@@ -66,7 +67,8 @@ module bl_segbuf #(
   always_comb begin
     for (int b = 0; b < SEGBUF_BANKS; b++) begin
       for (int c = 0; c < NUM_CHANNELS; c++) begin
-        bank_req[b][c] = i_wr_req[c] && i_wr_bank[c][b];
+        bank_req[b][c]     = i_wr_req[c] && i_wr_bank[c][b];
+        bank_waiting[b][c] = !i_wr_early[c] && i_wr_bank[c][b];
       end
     end
   end
@@ -78,6 +80,7 @@ module bl_segbuf #(
       .i_clk   (i_clk),
       .i_rst_n (i_rst_n),
       .i_req   (bank_req[b]),
+      .i_waiting(bank_waiting[b]),
       .i_urgent(i_wr_urgent),
       .i_early (i_wr_early),
       .o_grant (bank_grant[b])

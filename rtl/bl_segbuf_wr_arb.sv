@@ -4,24 +4,24 @@ module bl_segbuf_wr_arb #(
   input  logic             i_clk,
   input  logic             i_rst_n,
   input  logic [PORTS-1:0] i_req,
+  input  logic [PORTS-1:0] i_waiting,
   input  logic [PORTS-1:0] i_urgent,
   input  logic [PORTS-1:0] i_early,
   output logic [PORTS-1:0] o_grant
 );
 
-  // urgent requests first, early requests last, and within a class the ports
-  // after the last grant first
+  // urgent waiting words first, early requests last, and within a class the
+  // ports after the last grant first. The classes of waiting words come from
+  // registers, so only an early request's TVALID reaches the order.
   logic [PORTS-1:0] after_r;
   logic [PORTS-1:0] urgent;
-  logic [PORTS-1:0] plain;
   logic [PORTS-1:0] candidates;
   logic [PORTS-1:0] upper;
   logic [PORTS-1:0] upper_first;
   logic [PORTS-1:0] lower_first;
 
-  assign urgent      = i_req & i_urgent;
-  assign plain       = i_req & ~i_early;
-  assign candidates  = (urgent != '0) ? urgent : (plain != '0) ? plain : i_req;
+  assign urgent      = i_waiting & i_urgent;
+  assign candidates  = (urgent != '0) ? urgent : (i_waiting != '0) ? i_waiting : i_req;
   assign upper       = candidates & after_r;
   assign upper_first = upper & (~upper + 1'b1);
   assign lower_first = candidates & (~candidates + 1'b1);
@@ -56,6 +56,15 @@ module bl_segbuf_wr_arb #(
   a_grant_req :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_grant & ~i_req) == '0)
   else $error("wr_arb: grant without a request");
+
+  // a waiting word always asks, and an early request is never urgent
+  a_waiting_req :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_waiting & ~i_req) == '0)
+  else $error("wr_arb: waiting word without a request %b", i_waiting & ~i_req);
+
+  a_early_plain :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (i_req & ~i_waiting & i_urgent) == '0)
+  else $error("wr_arb: urgent early request %b", i_req & ~i_waiting & i_urgent);
 
   a_work_conserving :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) i_req != '0 |-> o_grant != '0)

@@ -587,8 +587,9 @@ module tb_segbuf_alloc;
         wr_urgent[c] = (request_wait[c] >= 8) || ($urandom_range(0, 3) == 0) ||
           (request_wait[c] != 0 && wr_urgent[c]);
       end
-      // a port with no word ready may ask early for the bank of its next word
-      wr_early[c] = 1'b0;
+      // a port with no word ready holds wr_early high and may ask early for
+      // the bank of its next word
+      wr_early[c] = !wr_req[c];
       if (!wr_req[c] && !granted[c] && $urandom_range(0, 3) == 0) begin
         wr_req[c]    = 1'b1;
         wr_early[c]  = 1'b1;
