@@ -27,7 +27,7 @@ UNIT_TESTS := $(notdir $(wildcard dv/unit/*))
 all: lint test elab
 
 # everything CI runs, in order
-ci: lint test elab formal mutants
+ci: lint elab formal coverage mutants
 
 lint:
 	@set -e; for b in $(BUILDS); do \

@@ -26,8 +26,9 @@ low-power idle and an APB4 register file. One instance,
   TLAST, at 56 bytes and on the hold timer.
 - A 4 KiB segment buffer in four skewed banks with a write arbiter per bank
   and a read allocator.
-- Deficit round-robin by programmed rate, reserved and shared-pool credits
-  with a per-channel cap, and the 80% admission check.
+- Deficit round-robin by programmed rate (rates are not met when every
+  channel is backlogged, see the known issues), reserved and shared-pool
+  credits with a per-channel cap, and the 80% admission check.
 - Flit assembly in a three-flit buffer with the piece rule, fresh ack and
   credit fields, one pipelined CRC-32 tree shared by both beats, sequence
   numbers and ACK flits with the full credit vector.
@@ -36,8 +37,10 @@ low-power idle and an APB4 register file. One instance,
   retrain.
 - CRC and sequence checks, one NAK per error event, duplicate discard, credit
   extraction and segment unpacking at one piece per cycle.
-- A shared 128-slot receive buffer with linked lists, four egress lanes and
-  cumulative credit counters.
+- A shared 128-slot receive buffer that stores each segment at its flit
+  payload position, with linked lists, four egress lanes that realign a beat
+  with one 8-byte funnel shift, one output register per port and cumulative
+  credit counters.
 - Link bring-up through the PHY training handshake, the three-step INIT
   handshake with fresh, seen and active flags, retrain, peer-reset flush and
   low-power idle through the PHY handshake, with the ACK refresh kept running
@@ -60,15 +63,20 @@ describe the units, the protocol models, the review and the verification.
 Test command: `make ci`
 
 `make ci` runs `lint` (Verilator `-Wall` and slang on the five shipped builds),
-`test` (unit testbenches and the top-level tests), `elab` (Yosys on the five
-builds: no latch, loop, undriven or multiply driven net), `formal`
-(SymbiYosys, and the proof properties as concurrent SVA in Verilator) and
-`mutants` (planted faults, listed as deliberate test bugs in
-`dv/tests/cases/mutants.tsv`). `make model` runs the Murphi models,
-`make synth` the synthesis and `make cells UNIT=<unit>` a quick generic cell
-count of one unit, all outside CI. The tools are Verilator 5.052,
-slang, Yosys with read_slang, SymbiYosys, Rumur and the OpenROAD flow scripts
-with the ASAP7 platform.
+`elab` (Yosys on the five builds: no latch, loop, undriven or multiply driven
+net), `formal` (SymbiYosys, and the proof properties as concurrent SVA in
+Verilator), `coverage` and `mutants`. `coverage` builds the unit testbenches
+and the top-level testbench (full build and the build without options) with
+Verilator coverage, runs every test of `make test` on them once with the
+same pass rules, and fails below 90% of lines or branches of `rtl/`, on an
+unhit cover point or on a stale waiver (`dv/tests/coverage_waivers`).
+`mutants` runs the 30 planted faults of `dv/tests/cases/mutants.tsv`, which
+are deliberate test bugs, each on its own copy of `rtl/`. `make test` runs
+the same tests without coverage, `make model` the Murphi models, `make synth`
+the synthesis and `make cells UNIT=<unit>` a quick cell count of one unit
+(`MAP=asap7` maps it on the ASAP7 libraries), all outside CI. The tools are
+Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Rumur and the
+OpenROAD flow scripts with the ASAP7 platform.
 
 ## Measured results
 
