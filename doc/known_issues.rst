@@ -9,34 +9,47 @@ place yet, or a weakness found by reasoning. The README carries the same list.
 
    * - issue
      - reason
-   * - 107,061 standard cells against the target of below 40,000
+   * - 86,241 standard cells against the target of below 40,000
        (``make synth``)
-     - The area revision took the design from 139,445 cells, but every unit
-       is still over its budget (``synthesis.rst``): ``bl_ingress`` 23,020
-       against 12,500, ``bl_segbuf`` 9,431 against 4,500, ``bl_sched`` 4,210
-       against 2,000, ``bl_flit_tx`` 18,807 against 8,000, ``bl_flit_rx``
-       16,441 against 4,200, ``bl_rxbuf`` 25,213 against 5,500, ``bl_link``
-       677 against 500 and ``bl_tunnel`` 9,209 against 2,800 (after two
-       passes). Area-oriented mapping made the design larger.
-   * - The reworked receiver and RX buffer are not in the design
-     - Storing segments at their payload positions, with lanes bound to a
-       port for a segment and one output register per port, cuts about
-       16,000 cells, but it serves one new egress segment per cycle. 16
-       phase-aligned channels then reach 89 to 91 cycles of latency (tests
-       ``sparse_samples``, ``latency`` and ``latency_time``), so that rework
-       is kept out until the serialization is removed.
-   * - Test ``one_channel_rate`` fails
-     - One egress port with TREADY always high takes 0.78 beats per cycle
-       from the present RX buffer. The receiver then holds 34 of the
-       channel's 36 slots and ingress backs up. The RX buffer rework reaches
-       1.00 beats per cycle but is not in the design.
+     - Two area passes took the design from 139,445 cells, but every unit
+       is still over its budget (``synthesis.rst``):
+       ``bl_ingress`` 17,695 against 12,500, ``bl_segbuf`` 8,798 against 4,500,
+       ``bl_sched`` 4,711 against 2,000, ``bl_flit_tx`` 19,372 against 8,000,
+       ``bl_flit_rx`` 8,171 against 4,200, ``bl_rxbuf`` 18,095 against 5,500,
+       ``bl_link`` 533 against 500 and ``bl_tunnel`` 8,813 against 2,800.
+       Area-oriented mapping made the design and single blocks larger.
    * - Test ``tunnel_offsets`` fails its coverage of tunnel headers at
        offsets 1 to 51
      - The transmitter opens a flit for every tunnel segment, which saves
        about 700 cells, so only offset 0 occurs on the wire between two
-       instances. The receiver's extraction at the other offsets is checked
-       by the receiver rework's unit testbench, which is not in the design
-       yet.
+       instances. The receiver's extraction at every offset from 0 to 53 is
+       checked by ``make unit-flit_rx_unpack``.
+   * - Tests ``rate_weights`` and ``rate_weights_eight`` fail: programmed
+       rates are not met when every channel is backlogged
+     - Each backlogged channel gets an equal share whatever its rate. With
+       RATE 1,400 on channels 0 and 1 and 200 on the other 14, every channel
+       delivers about 410 bytes per 256 cycles. With channels 0 to 7 only,
+       1,433 on channel 0 and 500 on the others, every channel delivers
+       about 836. A visit ends when the channel's two-entry descriptor queue
+       runs dry, and its unused budget is dropped, so every visit carries
+       about two segments whatever the rate.
+   * - Planted fault row 33 survives and is waived
+     - It inverts the visit budget check of ``bl_sched``, which only the
+       rate weighting tests can see, and they fail on the design itself.
+       Row 4 is the other waived row (``dv/tests/cases/mutants.tsv``).
+   * - A backlogged egress port beside 15 busy ports with random stalls
+       takes 0.63 to 0.86 beats per cycle against 7 in 8
+       (``make unit-rxbuf``, seeds 101 to 112)
+     - Its segment boundaries cost cycles, because its last beat, its next
+       fetch and its next lane binding each compete with the other ports.
+       Keeping the lane across segments reached 0.84 to 0.90 but failed
+       timing at the RX buffer's link and metadata read address. The seeds
+       that run this phase alone are listed as known failures, and seeds 1
+       to 12 run every other phase.
+   * - The latency target holds with little margin
+     - The top-level tests measure 77 to 78 cycles against 80 on their
+       seeds, and ``sparse_samples`` measured 80 to 81 cycles on seed 2 in
+       trial runs. Planted fault row 37 is killed only by this margin.
    * - One beat per cycle per ingress port holds only while early bank
        requests are granted
      - A beat that leaves two words waiting (for example 5 bytes, then a
@@ -65,8 +78,20 @@ place yet, or a weakness found by reasoning. The README carries the same list.
    * - The go-back-N progress property is bounded at depth 36
        (``make formal``)
      - It did not close by induction within five minutes.
-   * - Coverage is not measured
-     - The coverage target is not set up yet.
+   * - Coverage counts procedural code only
+     - Verilator places no coverage points on continuous assignments, and
+       points are merged per source line, so a line of a port instance
+       counts as covered when any of the 16 instances reaches it. Four cover
+       points (duplicate, peer reset, tunnel timeout, TIME drop) are read
+       from the design's own counters. Three of the coverage waivers rest
+       on conditions the design is reasoned to rule out, not on a proof.
+   * - Some corners have no test
+     - No test writes ``RATE`` with partial strobes, ``RESERVE`` or
+       ``LP_CTRL.DELAY`` during a handshake or an idle count, or
+       ``HOLD_CYCLES`` while segments are open, and none sends an INIT flit
+       within 19 cycles of a TIME flit or holds a hold close past the
+       256-cycle wrap of the shared hold count. The replay testbench cannot
+       see a replayed header with a stale ack.
    * - The far side of the register tunnel has no timeout of its own
      - A far subordinate that never answers blocks its slot, and later
        accesses then time out at the near side.

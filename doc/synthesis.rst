@@ -133,50 +133,50 @@ the area revision.
      - first
      - SRAM macros
    * - ``bl_ingress``
-     - 23,020
-     - 3,008
+     - 17,695
+     - 2,728
      - 12,500
      - 35,688
      - 0
    * - ``bl_segbuf``
-     - 9,431
-     - 1,135
+     - 8,798
+     - 975
      - 4,500
      - 7,150
      - 4
    * - ``bl_sched``
-     - 4,210
-     - 785
+     - 4,711
+     - 798
      - 2,000
      - 9,102
      - 0
    * - ``bl_flit_tx``
-     - 18,807
+     - 19,372
      - 2,004
      - 8,000
      - 29,469
      - 1
    * - ``bl_flit_rx``
-     - 16,441
-     - 2,632
+     - 8,171
+     - 1,857
      - 4,200
      - 16,436
      - 0
    * - ``bl_rxbuf``
-     - 25,213
-     - 4,122
+     - 18,095
+     - 3,303
      - 5,500
      - 25,035
      - 9
    * - ``bl_link``
-     - 677
-     - 218
+     - 533
+     - 131
      - 500
      - 870
      - 0
    * - ``bl_tunnel``
-     - 9,209
-     - 2,296
+     - 8,813
+     - 2,099
      - 2,800
      - 15,642
      - 0
@@ -187,53 +187,59 @@ the area revision.
      - 53
      - 0
    * - total
-     - 107,061
-     - 16,201
+     - 86,241
+     - 13,896
      - target below 40,000
      - 139,445
      - 14
 
-The total is 107,061 standard cells against the target of below 40,000.
-Flops account for 16,201 cells and buffers inserted by abc for 10,559. Every
-unit is over its budget. ``bl_flit_rx`` and ``bl_rxbuf`` still have their
-first structure (the 56-byte piece rotation and two-entry egress buffers),
-because their rework raised the worst latency past 80 cycles and was not
-taken in. ``bl_segbuf`` grew, because the plan's per-bank one-hot write
-selects (four 16-way selects of 64 bits) replace a write path that was
-shared with the ingress lanes.
+The total is 86,241 standard cells against the target of below 40,000, after
+two area passes on every unit. Flops account for 13,896 cells and buffers
+inserted by abc for 8,141. Every unit is over its budget. The receiver hands
+over unrotated pieces and the RX buffer stores segments at their payload
+positions, with one output register per egress port. The three-flit assembly
+buffer of ``bl_flit_tx`` is the largest single block. A two-flit buffer does
+not keep line rate, because a flit is complete only about three cycles after
+its last grant. ``bl_segbuf`` is larger than its first count, because the
+per-bank one-hot write selects replace a write path that was shared with the
+old ingress lanes.
 
-The main blocks of the reworked units were sized by synthesizing each alone,
-so these figures are estimates that do not add up exactly to the unit counts
-above. Generic counts come from ``make cells``, and ASAP7 estimates from a
-Yosys mapping of the unit alone on the same libraries.
+The main blocks were sized with ``make cells MAP=asap7``, which maps one
+module alone on the same libraries with the flow's abc script. A block
+mapped alone has its ports as primary inputs and outputs, and the mapping of
+a whole unit moves by a few hundred cells with equivalent RTL, so these
+figures are estimates that do not add up exactly to the unit counts above.
 
-.. list-table:: Main blocks of the reworked units
+.. list-table:: Main blocks (ASAP7 cells, each mapped alone)
    :header-rows: 1
 
    * - unit
-     - block
+     - blocks
      - estimate
    * - ``bl_ingress``
-     - per port: 16-byte buffer with its clock gates, compaction network,
-       close and request logic
-     - 144, 200 and 650 generic cells (128, 0 and 60 flops), times 16
+     - per port, times 16: 16-byte buffer with its clock gates; compaction crossbar; close, request and hold logic
+     - 144 (128 flops), about 430 and about 480 (42 flops)
    * - ``bl_segbuf``
-     - four bank write selects with rows and enables; read allocator; 16
-       descriptor queues; four write arbiters
-     - 9,100, 2,825, 1,664 and 1,188 generic cells
+     - read window and allocator; 16 descriptor queues; four write arbiters; bank write selects, rows and enables
+     - 2,907 (291 flops), 1,952 (528 flops), 1,260 and about 2,900
    * - ``bl_sched``
-     - shared channel stage; rate registers and admission check; pool and
-       tunnel credit classes; picker; output stage and tunnel data
-     - 1,270, 600, 340, 90 and 960 ASAP7 cells
+     - channel stage and table, rate registers with the admission check, credit classes, picker and output stage
+     - see ``sched.rst``, Area
    * - ``bl_flit_tx``
-     - three-flit assembly buffer; shared CRC-32 tree; credit news; planner;
-       replay control; flit choice, header and PHY register
-     - 10,500, 2,700, 970, 700, 510 and 1,000 ASAP7 cells
+     - three-flit assembly buffer with its beat read (inside the unit); CRC-32 tree; credit news; planner; replay control
+     - about 11,400, 2,235, 1,460, 897 and 761
+   * - ``bl_flit_rx``
+     - CRC-32 tree; flit storage; peer credits; header window and walk; tunnel extraction; time registers
+     - about 2,100, 1,152 flops, about 580, 1,470, 1,550 and about 330
+   * - ``bl_rxbuf``
+     - 16 ports with their output registers; four lanes; free list; credit counters; allocator, fetch and release queue
+     - 16 x 464 (133 flops each), 4 x 1,182, 773, 515 and the rest, about 4,500
+   * - ``bl_link``
+     - whole unit
+     - 408 (131 flops)
    * - ``bl_tunnel``
-     - register file with its read select; AXI4-Lite subordinate; AXI4-Lite
-       manager; time transfer
-     - 2,307, 2,115, 1,805 and 2,424 ASAP7 cells (503, 571, 618 and 603
-       flops)
+     - register file; AXI4-Lite subordinate; AXI4-Lite manager; time transfer
+     - 2,101 (505 flops), 2,063 (533 flops), 1,805 (618 flops) and 2,269 (442 flops)
 
 .. list-table:: Worst setup slack by unit (WC, before placement)
    :header-rows: 1
@@ -241,36 +247,40 @@ Yosys mapping of the unit alone on the same libraries.
    * - unit
      - failing endpoints
      - worst slack (ps)
-   * - ``bl_ingress``
-     - 0
-     - 67.4
    * - ``bl_rxbuf``
      - 0
-     - 169.7
-   * - ``bl_segbuf``
-     - 0
-     - 171.1
+     - 262.0
    * - ``bl_flit_tx``
      - 0
-     - 336.1
+     - 312.8
+   * - ``bl_ingress``
+     - 0
+     - 330.7
+   * - ``bl_segbuf``
+     - 0
+     - 382.6
    * - ``bl_sched``
      - 0
-     - 402.9
+     - 507.2
    * - ``bl_tunnel``
      - 0
-     - 668.3
+     - 696.3
    * - ``bl_flit_rx``
      - 0
-     - 938.6
+     - 932.3
    * - ``bl_link``
      - 0
-     - 1,070.6
+     - 1,066.3
 
-No data path fails. The tightest path runs from one ingress port's TVALID
-through the bank write arbiters to another port's registered TREADY. The
-worst path from ``i_rst_n`` has a slack of 187.8 ps.
+No data path fails. The tightest path runs from the RX buffer's port state to
+the read address of its link and metadata banks. The path from one ingress
+port's TVALID through the bank write arbiters to another port's registered
+TREADY, which failed by 28 ps in a trial synthesis when the arbiters chose
+their request class from the requests themselves, now has a slack of
+330.7 ps. The worst path from ``i_rst_n`` has a slack of 254.7 ps.
 
 Area-oriented mapping (``ABC_AREA = 1``) was tried on the design of an
 intermediate stage of the revision. It came to 112,301 cells against 99,769
 with the flow's default mapping, and 266 endpoints failed against 226, so it
-is not used.
+is not used. Trial mappings of single blocks with the area script (the
+transmit assembly buffer and the receiver) also came out larger.
