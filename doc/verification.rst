@@ -822,27 +822,28 @@ the flush four ports of each kind that gives a close or holds a last beat.
 Results
 ~~~~~~~
 
-Seeds 1 to 12 were run on the RX buffer of this branch while it was still
-being reworked, last after its change that gives a streaming port's fetch
-priority over idle ports. Every check passes except the shared rate, which
-fails on every seed.
+Seeds 1 to 12 run every phase except the shared rate (``+skip_rate_shared``),
+and seeds 101 to 112 run the shared rate alone after reset
+(``+rate_shared_only``). Seeds 1 to 12 pass every check. The shared rate
+misses its threshold on every one of seeds 101 to 112, which
+``dv/unit/rxbuf/known_issues.txt`` lists as expected failures.
 
 .. list-table::
    :header-rows: 1
 
    * - measurement
      - threshold
-     - seeds 1 to 12
-   * - rate alone
+     - measured
+   * - rate alone (seeds 1 to 12)
      - 0.875 beats per cycle
      - 224 beats in 226 cycles (0.991)
-   * - rate shared
+   * - rate shared (seeds 101 to 112)
      - 0.875 beats per cycle
-     - 0.570 to 0.845
+     - 0.626 to 0.862
 
 In the shared run the measured port loses cycles at segment boundaries,
-where its next segment and its next lane wait behind the other ports. The
-failure is a known issue of the RX buffer.
+where its last beat, its next fetch and its next lane binding each compete
+with the other ports. The failure is a known issue of the RX buffer.
 
 Readings of the specification
 -----------------------------
