@@ -71,11 +71,14 @@ Each ingress port asks for at most one bank at a time, for the next word of
 its region. A port with a waiting word holds ``wr_early`` low and ``wr_req``
 high. A port with no waiting word holds ``wr_early`` high, and it raises
 ``wr_req`` when it asks early for the bank of its open word, which depends on
-its TVALID in the same cycle. Each bank has its own arbiter over the 16 ports.
-The arbiter serves urgent requests first, then waiting words, then early
-requests, and within a class the first port after the last one it granted.
-After reset the order starts at port 0. The grant is combinational and goes
-back to the port in the same cycle.
+its TVALID in the same cycle. An early request is never urgent. Each bank has
+its own arbiter over the 16 ports. The arbiter serves urgent waiting words
+first, then waiting words, then early requests, and within a class the first
+port after the last one it granted. After reset the order starts at port 0.
+The class is chosen from ``wr_early``, ``wr_urgent`` and ``wr_bank``, which
+come from registers, so only the early requests of other ports reach a
+port's grant, through the round-robin order. The grant is combinational and
+goes back to the port in the same cycle.
 
 In the cycle after the grant the bank writes the word, unless the granted
 port leaves ``wr_commit`` low because its early request found no word. The
@@ -160,8 +163,9 @@ Assertions
    * - module
      - assertion
    * - ``bl_segbuf_wr_arb``
-     - at most one grant, a grant only for a request, some grant whenever a
-       port requests, an urgent request kept until its grant, and an urgent
+     - at most one grant, a grant only for a request, a request with every
+       waiting word, no urgent early request, some grant whenever a port
+       requests, an urgent request kept until its grant, and an urgent
        request granted within 16 cycles
    * - ``bl_segbuf_rd_alloc``
      - push only when ready, length 1 to 56, channel in range, no bank twice,
