@@ -615,6 +615,13 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        0 and 500 on channels 1 to 7
      - as ``rate_weights``, ``RATE_SUM`` reads 4,933
      - rate weighting under oversubscription
+   * - ``rate_after_reset``
+     - channel 9 backlogged with full 1,024-byte packets each way for 3,000
+       cycles, B reset for 40 cycles, then ``one_channel_rate``
+     - as ``one_channel_rate`` after the link returns: at least 0.95 beats
+       per cycle each way, so the shared pool is whole again after the peer
+       reset
+     - credit state cleared by a peer reset
    * - ``proto_kind``
      - ``IRQ_ENABLE`` bit 2 set on A, traffic from A only, so B sends ACK
        flits. The PHY model gives three of them kind 7 with a good CRC
@@ -1261,11 +1268,11 @@ that leaves, a new line of the same unit and kind is drawn with ``shuf``
 (seed 2027), skipping lines that do not build, and gets the unit's default
 test. Rows are otherwise never removed, and later draws only add rows.
 
-The last full run took 1,038 s with ``MUTANT_JOBS=3`` on a machine shared
-with other builds. Rows took 33 to 163 s each, 2,796 s in all, and each
-build uses one core, so eight jobs should take about 7 to 9 minutes. It
-killed 27 rows. Row 4 survived with its waiver, and rows 27 and 33 survived
-(see the known issues), so the run failed.
+The last full run on the present RTL took 1,127 s with ``MUTANT_JOBS=3`` on a
+machine shared with other builds, and each build uses one core. Rows 4 and
+33 survived with their waivers. Row 40 survived its first test and is killed
+by ``rate_after_reset``, which ``make mutants-hunt`` found and which now is
+its test. Every other row was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1274,9 +1281,9 @@ killed 27 rows. Row 4 survived with its waiver, and rows 27 and 33 survived
      - killed by
    * - 1, 7, 11, 25
      - ``all_channels``
-   * - 2, 5, 12, 34, 35
+   * - 2, 5, 12, 35
      - ``rate_quad``
-   * - 8, 18, 20
+   * - 8, 18, 20, 38
      - ``reset_a``
    * - 15
      - ``retrain``
@@ -1289,10 +1296,12 @@ killed 27 rows. Row 4 survived with its waiver, and rows 27 and 33 survived
    * - 36
      - ``apb_registers``
    * - 37
-     - ``latency`` (82 cycles against the limit of 80)
+     - ``latency`` (over the limit of 80 cycles)
+   * - 40
+     - ``rate_after_reset``
    * - 9, 16, 29
      - ``tb_segbuf_alloc``, seed 1
-   * - 14, 28
+   * - 28, 39
      - ``tb_rxbuf``, seed 1
    * - 31, 32
      - ``tb_ingress``, seed 1

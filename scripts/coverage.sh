@@ -37,7 +37,10 @@ for unit in "${units[@]}"; do
   dir="$out/unit/$unit"
   awk -v dir="$out/data" -v unit="$unit" '$1 !~ /^#/ && NF { print $0, "+verilator+coverage+file+" dir "/unit_" unit "_" $1 ".dat" }' \
     "dv/unit/$unit/seeds" > "$dir/seeds"
-  awk '{ sub(/^\+verilator\+coverage\+file\+/, "", $NF); print $NF }' "$dir/seeds" >> "$out/expected.txt"
+  # a seed listed as a known failure stops at its error and leaves no data
+  awk -v known="dv/unit/$unit/known_issues.txt" '
+    BEGIN { while ((getline line < known) > 0) { split(line, f, " "); if (f[1] !~ /^#/) skip[f[1]] = 1 } }
+    !($1 in skip) { sub(/^\+verilator\+coverage\+file\+/, "", $NF); print $NF }' "$dir/seeds" >> "$out/expected.txt"
   rm -f "$dir/known_issues.txt"
   [ -f "dv/unit/$unit/known_issues.txt" ] && cp "dv/unit/$unit/known_issues.txt" "$dir/"
   scripts/run_unit.sh "$dir/obj/tb_$unit" "$dir/seeds" "$dir" || fail=1

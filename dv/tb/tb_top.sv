@@ -2438,6 +2438,22 @@ module tb_top #(
     drain(20000);
   endtask
 
+  // a peer reset clears the credit state, so one channel regains its full
+  // rate from the shared pool afterwards
+  task automatic test_rate_after_reset();
+    logic [N-1:0] one [2];
+
+    one[0] = 16'(1 << 9);
+    one[1] = 16'(1 << 9);
+    set_ports(0, 100);
+    keep_backlogged(cycle + 3000, one, 1024, 1024, KEEP_FULL, 256);
+    reset_die(DIE_B, 40, 1'b1);
+    wait_link(5000);
+    model.link_returned();
+    $display("cycle %0d: link ACTIVE again", cycle);
+    test_one_channel_rate();
+  endtask
+
   // last header offset of a tunnel segment that must not straddle: 53 minus its length
   function automatic int tunnel_last_offset(int kind);
     case (kind)
@@ -2772,6 +2788,7 @@ module tb_top #(
       "egress_stall_all": test_egress_stall_all();
       "one_channel_rate": test_one_channel_rate();
       "tunnel_offsets": test_tunnel_offsets();
+      "rate_after_reset": test_rate_after_reset();
       "restart_a": test_link_restart(DIE_A);
       "restart_b": test_link_restart(DIE_B);
       "malformed_segment": test_malformed_segment();

@@ -82,23 +82,26 @@ OpenROAD flow scripts with the ASAP7 platform.
 
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
-| payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 93.8% | `make top` (test `efficiency`) |
-| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 77 cycles (mean 47.8), no paced source sees TREADY low | `make top` (test `latency`) |
+| payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 93.7% | `make top` (test `efficiency`) |
+| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 77 cycles (mean 47.7), no paced source sees TREADY low | `make top` (test `latency`) |
 | the same with TIME flits inside the bursts | at most 80 cycles | 77 cycles | `make top` (test `latency_time`) |
-| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,554 to 1,563 | `make top` (test `rate_quad`) |
-| five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,336 to 1,355 | `make top` (test `rate_five`) |
+| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,634 to 1,696 | `make top` (test `rate_quad`) |
+| five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,335 to 1,355 | `make top` (test `rate_five`) |
 | other channels' throughput with one egress port stalled | 20 bytes per cycle | 25.0 | `make top` (test `stalled_egress`) |
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
 | one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
+| one egress port with TREADY always high, alone and after a peer reset | at least 0.95 beats per cycle | 1.00 beats per cycle | `make top` (tests `one_channel_rate`, `rate_after_reset`) |
+| line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.4% of branches, 14 of 14 cover points | `make coverage` |
+| planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 33) | `make mutants` |
 | read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
 | go-back-N replay state at a 4-entry window: each flit accepted once, in order, with its stored data; window and replay pointer bounds | proved | proved, unbounded (abc pdr) | `make formal` |
 | go-back-N progress once errors stop: the oldest flit acknowledged within 20 cycles | proved | bounded, depth 36 (abc bmc3) | `make formal` |
 | credit conservation at two channels and 8 RX slots: credits plus segments in flight plus occupancy constant, drops included, pool never overcommitted | proved | proved, unbounded (k-induction, 8 cycles) | `make formal` |
 | the three proofs' properties as concurrent SVA in Verilator, random legal stimulus | no assertion fires | passes, seeds 1 to 4 | `make formal` (`formal-sim`) |
 | link message model and transmit pipeline model | no error | no error | `make model` |
-| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 181 and 183 per direction, no loss | `make top` (test `bit_errors`) |
+| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 193 per direction, no loss | `make top` (test `bit_errors`) |
 | recovered remote frame pulse at PHY latencies 8/8, 16/16 and 8/16 | within one cycle of the programmed offset | within one cycle, every pulse | `make top` (test `time_transfer`) |
-| lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 294 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
+| lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 279 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
 | standard cells, SRAM macros excluded, every feature built | below 40,000 | 86,241 (first full synthesis 139,445) | `make synth` |
 | worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +262.0 ps, no failing endpoint | `make synth` |
 
