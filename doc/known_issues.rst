@@ -62,19 +62,6 @@ place yet, or a weakness found by reasoning. The README carries the same list.
      - Idle channels are rescanned one per cycle and the pool estimate lags
        by up to two sweeps. A channel programmed below 59 bytes per 256
        cycles gets one segment per visit, which is more than its rate.
-   * - Tests ``rate_weights`` and ``rate_weights_eight`` fail: rates are
-       not met when the backlogged channels ask for more than the link
-     - Every backlogged channel gets an equal share whatever its rate. With
-       RATE 1,400 on channels 0 and 1 and 200 on the other 14, every channel
-       delivers about 410 bytes per 256 cycles. With channels 0 to 7 only,
-       1,433 on channel 0 and 500 on the others, every channel delivers
-       about 836.
-   * - Planted fault rows 27 and 33 survive, so ``make mutants`` fails
-     - Row 27 sets the flag that latches the local limits in ``bl_link``,
-       and no test observes which limits the peer uses after a ``RESERVE``
-       or ``POOL_CAP`` change before a fresh start. Row 33 inverts the visit
-       budget check of ``bl_sched``, which only the rate weighting tests
-       can see, and they fail on the design itself.
    * - The go-back-N progress property is bounded at depth 36
        (``make formal``)
      - It did not close by induction within five minutes.
