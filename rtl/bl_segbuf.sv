@@ -77,13 +77,12 @@ module bl_segbuf #(
     bl_segbuf_wr_arb #(
       .PORTS(NUM_CHANNELS)
     ) u_arb (
-      .i_clk   (i_clk),
-      .i_rst_n (i_rst_n),
-      .i_req   (bank_req[b]),
+      .i_clk    (i_clk),
+      .i_rst_n  (i_rst_n),
+      .i_req    (bank_req[b]),
       .i_waiting(bank_waiting[b]),
-      .i_urgent(i_wr_urgent),
-      .i_early (i_wr_early),
-      .o_grant (bank_grant[b])
+      .i_urgent (i_wr_urgent),
+      .o_grant  (bank_grant[b])
     );
   end
 

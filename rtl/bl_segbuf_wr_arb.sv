@@ -6,7 +6,6 @@ module bl_segbuf_wr_arb #(
   input  logic [PORTS-1:0] i_req,
   input  logic [PORTS-1:0] i_waiting,
   input  logic [PORTS-1:0] i_urgent,
-  input  logic [PORTS-1:0] i_early,
   output logic [PORTS-1:0] o_grant
 );
 
