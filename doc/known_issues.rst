@@ -70,8 +70,8 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        points are merged per source line, so a line of a port instance
        counts as covered when any of the 16 instances reaches it. Four cover
        points (duplicate, peer reset, tunnel timeout, TIME drop) are read
-       from the design's own counters. Three of the coverage waivers rest
-       on conditions the design is reasoned to rule out, not on a proof.
+       from the design's own counters. One coverage waiver (the saturation
+       of the replay timer) rests on reasoning, not on a proof.
    * - Some corners have no test
      - No test writes ``RATE`` with partial strobes, ``RESERVE`` or
        ``LP_CTRL.DELAY`` during a handshake or an idle count, or

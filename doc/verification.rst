@@ -1343,8 +1343,11 @@ annotated copy of every source are written to ``build/coverage``.
 Results
 ~~~~~~~
 
-The figures below were measured by ``make coverage`` on the RTL of commit
-``91b07a7``. The first column counts every point, the others leave out the
+The figures below were measured by ``make coverage`` on an earlier revision
+of the RTL, before the second area pass, with ten waivers. On the present
+RTL, with the six waivers below, ``make coverage`` measures 99.8% of lines
+(1,723 of 1,727) and 99.6% of branches (695 of 698) in total, and every cover
+point is hit. The first column counts every point, the others leave out the
 waived ones.
 
 .. list-table::
@@ -1433,10 +1436,9 @@ A waiver removes every point on its lines.
      - 2
    * - ``if`` arms ending in ``return`` inside a function, not counted by
        Verilator
-     - 3
-   * - conditions that the design rules out (replay timer saturation, INIT
-       period with a request waiting, RETRAIN timer at zero)
-     - 3
+     - 1
+   * - conditions that the design rules out (replay timer saturation)
+     - 1
 
 Cover points
 ~~~~~~~~~~~~

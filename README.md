@@ -145,7 +145,7 @@ The same list, with reasons, is in `doc/known_issues.rst`.
   load, and a channel programmed below 59 bytes per 256 cycles gets more than
   its rate.
 - The go-back-N progress property is bounded at depth 36 (`make formal`).
-- Coverage counts procedural code only, and three coverage waivers rest on
+- Coverage counts procedural code only, and one coverage waiver rests on
   reasoning, not on a proof.
 - Some corners have no test (partial-strobe `RATE` writes, configuration
   writes during a handshake, an INIT flit right after a TIME flit, a hold
