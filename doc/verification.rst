@@ -1346,7 +1346,7 @@ Results
 The figures below were measured by ``make coverage`` on an earlier revision
 of the RTL, before the second area pass, with ten waivers. On the present
 RTL, with the six waivers below, ``make coverage`` measures 99.8% of lines
-(1,723 of 1,727) and 99.6% of branches (695 of 698) in total, and every cover
+(1,723 of 1,727) and 99.7% of branches (694 of 696) in total, and every cover
 point is hit. The first column counts every point, the others leave out the
 waived ones.
 

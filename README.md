@@ -91,7 +91,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
 | one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
 | one egress port with TREADY always high, alone and after a peer reset | at least 0.95 beats per cycle | 1.00 beats per cycle | `make top` (tests `one_channel_rate`, `rate_after_reset`) |
-| line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.6% of branches, 14 of 14 cover points | `make coverage` |
+| line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.7% of branches, 14 of 14 cover points | `make coverage` |
 | planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 33) | `make mutants` |
 | read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
 | go-back-N replay state at a 4-entry window: each flit accepted once, in order, with its stored data; window and replay pointer bounds | proved | proved, unbounded (abc pdr) | `make formal` |
