@@ -322,10 +322,8 @@ from one DATA flit into the next. A header never does: it starts only at
 payload offsets 0 to 53, and when fewer than three bytes remain after a
 segment they are padding. A header with channel 31 marks the rest of its flit
 as padding. A DATA flit holds at most three pieces, where a piece is a whole
-segment or the part of one that lies in that flit. A tunnel segment (channel
-16 or 17) is placed only at payload offset 0 of a DATA flit, so a DATA flit
-carries at most one and a tunnel segment never straddles a flit boundary. A
-tunnel header at any other offset is a protocol error.
+segment or the part of one that lies in that flit. Tunnel segments (channels
+16 and 17) never straddle a flit boundary.
 
 .. list-table:: Segment header, three bytes, bits 7:0 first
    :header-rows: 1
@@ -356,8 +354,7 @@ tunnel header at any other offset is a protocol error.
      - reserved
      - zero
 
-A protocol error (unknown flit kind, unknown channel, length over 56, a
-tunnel header at an offset other than 0) makes
+A protocol error (unknown flit kind, unknown channel, length over 56) makes
 the receiver treat the rest of that flit as padding, count the error and
 raise its interrupt cause. The flit is still acknowledged.
 
@@ -489,18 +486,15 @@ AXI4-Lite manager port. The far side returns one response segment (channel 17)
 per request, in request order, and the local side completes the accesses on B
 and R in the order their addresses were accepted.
 
-Up to four accesses are outstanding. An access is outstanding from its
-acceptance until its response is raised on B or R. ``o_s_axil_awready`` and
-``o_s_axil_wready`` are raised together, and only in a cycle in which
-``i_s_axil_awvalid`` and ``i_s_axil_wvalid`` are both high, so a write is
-accepted with its address and data in one cycle. ``o_s_axil_arready`` does not
-depend on the write channels. A read is therefore never held behind a write
-address whose data has not arrived (AXI4-Lite does not order reads against
-writes, and a manager may hold W until an earlier read has returned). Both
-are low when four accesses are outstanding. When only one more access can be
-accepted and a write is taken, ``o_s_axil_arready`` is low in that cycle.
-Accesses are queued, sent and completed in the order of acceptance, and a
-read and a write accepted in the same cycle are queued with the write first.
+Up to four accesses are outstanding. An access is outstanding from the
+acceptance of its address until its response is raised on B or R.
+``o_s_axil_awready`` is low while a write address waits for its data or when
+four accesses are outstanding, and ``o_s_axil_arready`` is low while a read
+address waits to be queued or when four are outstanding. When only one more access can be accepted and a write
+address is taken, ``o_s_axil_arready`` is low in that cycle. ``o_s_axil_wready`` is low while a data beat waits for its address. A
+write is queued once both its address and its data have arrived, and a read
+accepted after a write address (or in the same cycle) is queued behind that
+write.
 
 Every access carries an 8-bit tag, taken from a counter that advances by one
 for every queued access and is reset only by ``i_rst_n``. A response segment
@@ -840,38 +834,10 @@ may hold an access for wait states. Fields not listed read as zero.
      - 0
      - one-way link delay in cycles
 
-Rate scheduling
-~~~~~~~~~~~~~~~
-
-``RATE[c]`` is counted in wire bytes, a segment's data bytes plus its 3-byte
-header, per period of 256 cycles. The scheduler keeps a signed deficit per
-channel. Once per period each channel's deficit is raised by its ``RATE``,
-and capped at ``RATE`` plus 59. Every grant made on a positive deficit is
-charged the segment's wire bytes, so the deficit can go negative by up to 58.
-A channel is eligible when it has a closed segment waiting and credit for it.
-Each grant is picked in two classes, each round-robin from the last channel
-served in that class: first the eligible channels with a positive deficit,
-then, only when none of them is eligible, every eligible channel (rate zero
-included), without a charge. The admission cap keeps the first class within
-the link's payload capacity of 7,168 bytes per period, so a channel that
-stays eligible receives its rate, and the rest of the link is shared
-round-robin among the eligible channels.
-
-The guarantee is stated over whole periods. A channel that stays eligible
-for ``n`` consecutive periods is granted at least ``(n - 1) x RATE`` wire
-bytes in them. A channel with ``RATE`` zero is served only when no channel
-with a positive deficit is eligible, and is then served round-robin with the
-others, so it progresses whenever the link has spare capacity.
-
-A ``RATE`` write takes effect at the channel's next refill, at most one
-period after the write. The deficit is kept, and the refill caps it at the
-new ``RATE`` plus 59. A channel whose ``RATE`` is written to zero keeps any
-positive deficit until it is spent. A peer-reset flush clears every deficit.
-Credit returned by the peer reaches the scheduler's eligibility within 40
-cycles of the flit header or ACK flit that carries it arriving at the PHY
-port.
-
-Tunnel segments go first, at most one per DATA flit.
+Programmed rates are used by the scheduler's deficit round-robin: each
+channel's share of the link follows its rate, and channels with rate zero are
+served only when no rated channel is waiting. Tunnel segments go first,
+at most one per DATA flit.
 
 When requests meet
 ------------------
@@ -897,11 +863,10 @@ When requests meet
    * - tunnel access and a link retrain
      - the access completes normally if the link returns within the timeout
    * - AW and W of one write on the subordinate port
-     - accepted together in one cycle, once both are valid
-   * - AR and a write accepted in the same cycle
+     - accepted independently, in any order. The write is sent once both
+       have arrived.
+   * - AR and AW in the same cycle
      - the write is queued first
-   * - AW valid without W, and AR
-     - the read is accepted and completes, and the write waits for its data
 
 Performance
 -----------
