@@ -75,44 +75,8 @@ Scheduler to transmitter
      - the segment is dropped (peer-reset flush). The transmitter does not put
        it in a flit but passes it to the segment buffer as a discard read so
        its words are freed in order.
-
-Tunnel queue heads
-------------------
-
-Tunnel segments are not carried through the scheduler. ``bl_tunnel`` keeps
-each tunnel segment at the head of its queue (requests on channel 16,
-responses on channel 17) until the transmitter has read the beat that carries
-it, and the transmitter takes the bytes straight from the queue head.
-
-.. list-table::
-   :header-rows: 1
-
-   * - signal
-     - meaning
-   * - ``tun_req_valid``, ``tun_req_len``
-     - ``bl_tunnel`` to ``bl_sched``: the request queue head holds a segment
-       that has not been granted, with its length in bytes. Falls in the
-       cycle after ``tun_req_grant`` and stays low until that head is popped.
-   * - ``tun_req_grant``
-     - ``bl_sched`` pulse: the head is granted. At most one head of a queue
-       is granted at a time.
-   * - ``tun_req_data``
-     - ``bl_tunnel`` to ``bl_flit_tx``: the head's segment bytes, byte 0 in
-       bits 7:0, stable from the grant until the pop.
-   * - ``tun_req_pop``
-     - ``bl_flit_tx`` pulse: the beat that carries the granted head has been
-       read from the assembly store, so the head is removed.
-   * - ``tunnel_wait``
-     - ``bl_sched`` to ``bl_flit_tx``, registered: a tunnel segment with
-       credit is waiting for ``grant_tunnel_ok``. While it is high the
-       planner puts no piece across the end of a flit.
-
-The response queue has the same signals with ``rsp`` in place of ``req``. A
-head that times out before its grant is withdrawn by ``bl_tunnel``. One that
-times out after its grant completes with SLVERR on the AXI4-Lite port but
-stays at the head until its pop, so the transmitter never reads a changed
-head. ``flush`` clears both queues, the grant and any planned tunnel segment
-in the same cycle, and no pop follows.
+   * - ``grant_data``
+     - the bytes of a tunnel segment, byte 0 in bits 7:0.
 
 Transmitter reads of the segment buffer
 ---------------------------------------
@@ -174,13 +138,8 @@ The limits come from the peer's INIT (``peer_limits``): the per-channel
 reservation for classes 0 to 15, the pool and the per-channel pool cap for
 classes 16 to 31, and the tunnel depths for classes 32 and 33. The pool is
 shared, so the sum over channels of pool credits in use never exceeds
-``peer_limits.pool``. ``local_credit`` carries this side's cumulative freed counts (classes 0 to 31
-from ``bl_rxbuf``, 32 and 33 from ``bl_tunnel``). ``local_credit_free`` has one
-bit per class, from the same units, which is a pulse in the cycle that class's
-count is incremented. The new count is visible in ``local_credit`` from the next
-cycle. The transmitter keeps a dirty bit per class, set by the pulse and
-cleared when the class's count is sent in a flit header, and takes its credit
-news from those bits.
+``peer_limits.pool``. ``local_credit`` carries this side's cumulative freed
+counts (classes 0 to 31 from ``bl_rxbuf``, 32 and 33 from ``bl_tunnel``).
 
 Link control
 ------------
