@@ -605,16 +605,57 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
      - the answer of an ACTIVE side to an INIT with seen set
    * - ``rate_weights``
      - RATE of channels 0 and 1 set to 1,400 and of the other 14 channels to
-       200 on both dies, every port backlogged with full beats, sinks always
-       ready
-     - each channel delivers at least 97% of its rate over 5,000 cycles,
-       ``RATE_SUM`` reads 5,600
+       200 on both dies, every port backlogged with packets of 4 to 60
+       beats and random TKEEP on the last beat, sinks always ready. From
+       4,000 cycles after the rates are written, for 24,000 cycles, the wire
+       bytes of each channel (segment data plus the 3-byte header, segments
+       followed from the transmitting wire to the egress beat that carries
+       their last byte) are summed over windows that start every 256 cycles
+       and span 17 periods of 256 cycles plus 128 cycles
+     - in every window each channel delivers at least 15 x RATE wire bytes,
+       the rate guarantee of the interface specification for 16 whole
+       periods (a window not aligned with the scheduler's periods holds 16
+       whole ones, and 128 cycles cover the grant-to-egress delay), and
+       ``RATE_SUM`` reads 5,600. The minimum window of each channel is
+       reported as ``rate_window_min``
      - rate weighting under oversubscription
    * - ``rate_weights_eight``
      - as ``rate_weights`` with channels 0 to 7 only, RATE 1,433 on channel
        0 and 500 on channels 1 to 7
      - as ``rate_weights``, ``RATE_SUM`` reads 4,933
      - rate weighting under oversubscription
+   * - ``reserved_first``
+     - both dies from reset with the default limits and rates. Before the
+       link is up, six packets of 16, 24, 20, 40, 12 and 32 bytes wait on
+       channel 15 of A, and B's egress port 15 is held not ready, so the
+       first segment keeps its slot and no credit of the channel is freed
+     - on A's wire the six segments of channel 15 have those lengths, the
+       first four carry the pool bit clear and the fifth and sixth set, B
+       advertises no freed slot of the channel, then every packet exact
+       after the port is released
+     - reserved credit spent before pool credit
+   * - ``egress_share_15``, ``egress_share_13``
+     - traffic from A only: 1,008-byte packets of full beats (56-byte
+       segments) on channel 15 (13), packets of 1 to 12 beats with random
+       TKEEP on the last beat on the other 15 channels. B's other ports are
+       ready with probability 0.6 in each cycle. 14 rounds of B's port 15
+       (13) held not ready for 2,500 cycles and then ready until at most two
+       of its segments are stored. A segment counts as stored in B from the
+       cycle its last byte is decoded on B's PHY receive port until the
+       egress beat with its last byte
+     - over the cycles in which the port is ready and more than two of its
+       segments are stored, at least 7 beats in 8 cycles, the RX buffer's
+       target beside 15 busy ports. Reported as ``egress_share_channel``
+     - egress lane sharing on a high-numbered port
+   * - ``egress_wait_all``
+     - traffic as ``egress_share_15``, every egress port of B held not ready
+       for 3,000 cycles and then always ready while traffic goes on for
+       6,000 cycles and drains. Stored segments are counted as in
+       ``egress_share_15``
+     - no port that is ready with a stored segment goes more than 64 cycles
+       without a beat, the bound of the interface specification (Stream
+       channels). Reported as ``egress_wait_max``
+     - egress lane sharing after a stall of every port
    * - ``rate_after_reset``
      - channel 9 backlogged with full 1,024-byte packets each way for 3,000
        cycles, B reset for 40 cycles, then ``one_channel_rate``

@@ -495,6 +495,16 @@ package bl_tb_pkg;
     endfunction
   endclass
 
+  // one stream or tunnel segment as decoded from the wire, stamped when its last byte is seen
+  typedef struct {
+    int channel;
+    int length;
+    bit sop;
+    bit eop;
+    bit pool;
+    longint cycle;
+  } wire_segment_t;
+
   // wire monitor on one transmit side, written from the flit format alone
   class bl_flit_monitor;
     string name;
@@ -564,6 +574,11 @@ package bl_tb_pkg;
     longint window_end = -1;
     longint window_data_flits;
     longint window_segment_bytes;
+
+    // segments in wire order, logged only while record_segments is set
+    bit record_segments;
+    wire_segment_t segment_log[$];
+    wire_segment_t carry_segment;
 
     function new(string name);
       this.name = name;
@@ -752,6 +767,10 @@ package bl_tb_pkg;
         offset = count;
         channel_bytes[carry_channel] += count;
         if (carry_channel < 16) last_data = count - 1;
+        if (carry == 0 && record_segments) begin
+          carry_segment.cycle = cycle;
+          segment_log.push_back(carry_segment);
+        end
       end
 
       while (offset <= HEADER_LAST_OFFSET) begin
@@ -803,10 +822,14 @@ package bl_tb_pkg;
           last_data = offset + count - 1;
         end
         offset += count;
+        carry_segment = '{channel: channel, length: length, sop: header[11], eop: header[12], pool: header[17],
+                          cycle: cycle};
         if (length > count) begin
           if (channel >= 16) error($sformatf("%s: tunnel segment straddles a flit", name));
           carry = length - count;
           carry_channel = channel;
+        end else if (record_segments) begin
+          segment_log.push_back(carry_segment);
         end
       end
     endfunction

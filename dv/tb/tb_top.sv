@@ -2638,6 +2638,167 @@ module tb_top #(
     end
   endtask
 
+  // segments followed from the wire to the egress port, indexed by source die. A segment is
+  // stored from the cycle its last byte is decoded until the beat with its last byte is taken
+  typedef struct {
+    int left;
+    int wire_bytes;
+    bit eop;
+    longint seen;
+  } tracked_segment_t;
+
+  bit track_egress;
+  bl_flit_monitor track_source [2];
+  tracked_segment_t tracked [2][N][$];
+  longint done_cycle [2][N][$];
+  int done_wire [2][N][$];
+  longint wire_to_egress_max;
+
+  // die B's receive side, decoded only in the tests that count stored segments
+  bl_flit_monitor rx_monitor;
+
+  initial begin
+    string name;
+    if ($value$plusargs("test=%s", name) &&
+        (name == "egress_share_15" || name == "egress_share_13" || name == "egress_wait_all"))
+      rx_monitor = new("die B rx");
+  end
+
+  function automatic void segment_done(int d, int c, tracked_segment_t segment);
+    done_cycle[d][c].push_back(cycle);
+    done_wire[d][c].push_back(segment.wire_bytes);
+    if (cycle - segment.seen > wire_to_egress_max) wire_to_egress_max = cycle - segment.seen;
+  endfunction
+
+  // a zero-length segment with eop ends on a TKEEP-zero TLAST beat, and one without eop has no beat
+  function automatic void egress_segments(int d, int c, int bytes, bit null_last);
+    bit null_used = 1'b0;
+    while (tracked[d][c].size() > 0) begin
+      if (tracked[d][c][0].left == 0) begin
+        if (tracked[d][c][0].eop && (!null_last || null_used)) break;
+        if (tracked[d][c][0].eop) null_used = 1'b1;
+      end else begin
+        int take;
+        if (bytes == 0) break;
+        take = bytes < tracked[d][c][0].left ? bytes : tracked[d][c][0].left;
+        tracked[d][c][0].left -= take;
+        bytes -= take;
+        if (tracked[d][c][0].left > 0) break;
+      end
+      segment_done(d, c, tracked[d][c].pop_front());
+    end
+    if (bytes > 0 || (null_last && !null_used))
+      error($sformatf("%s egress channel %0d: beat beyond the segments decoded from the wire", die_name(1 - d), c));
+  endfunction
+
+  // A sends 56-byte segments on one channel and short packets on the other 15. B's port of that
+  // channel takes at least 7 beats in 8 cycles while more than two of its segments are stored, the
+  // RX buffer's target for a backlogged port beside 15 busy ports (RX buffer, Verification).
+  localparam int SHARE_STALL = 2500;
+  localparam int SHARE_ROUNDS = 14;
+  localparam int SHARE_ROUND_LIMIT = 6000;
+  localparam int SHARE_STORED_OVER = 2;
+  localparam int SHARE_TARGET_BEATS = 7;
+  localparam int SHARE_TARGET_CYCLES = 8;
+  localparam int SHARE_OTHER_READY = 60;
+
+  // longest run without a beat on a ready port with a stored segment, interface specification,
+  // Stream channels (64 until that section states its figure)
+  localparam int EGRESS_WAIT_BOUND = 64;
+  localparam int WAIT_STALL = 3000;
+  localparam int WAIT_RUN = 6000;
+
+  // egress share and wait of die B's ports, with stored segments counted from B's receive side
+  int share_channel = -1;
+  longint share_cycles;
+  longint share_beats;
+  bit wait_watch;
+  int wait_run [N];
+  int wait_max;
+  int wait_port;
+  longint wait_end;
+
+  function automatic void egress_watch();
+    if (share_channel >= 0 && m_tready[DIE_B][share_channel] &&
+        tracked[DIE_A][share_channel].size() > SHARE_STORED_OVER) begin
+      share_cycles++;
+      if (m_tvalid[DIE_B][share_channel]) share_beats++;
+    end
+    if (!wait_watch) return;
+    for (int c = 0; c < N; c++) begin
+      if (!m_tready[DIE_B][c] || tracked[DIE_A][c].size() == 0 || m_tvalid[DIE_B][c]) wait_run[c] = 0;
+      else begin
+        wait_run[c]++;
+        if (wait_run[c] > wait_max) begin
+          wait_max = wait_run[c];
+          wait_port = c;
+          wait_end = cycle;
+        end
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    if (rx_monitor != null) rx_monitor.sample(!rst_n[DIE_B], train_done[DIE_B], rx_valid[DIE_B] === 1'b1,
+                                              rx_data[DIE_B]);
+    if (track_egress) begin
+      for (int d = 0; d < 2; d++) begin
+        if (track_source[d] == null) continue;
+        while (track_source[d].segment_log.size() > 0) begin
+          wire_segment_t segment;
+          segment = track_source[d].segment_log.pop_front();
+          if (segment.channel < N)
+            tracked[d][segment.channel].push_back('{left: segment.length, wire_bytes: segment.length + 3,
+                                                    eop: segment.eop, seen: segment.cycle});
+        end
+      end
+      egress_watch();
+      for (int d = 0; d < 2; d++)
+        for (int c = 0; c < N; c++)
+          if (m_tvalid[1-d][c] && m_tready[1-d][c])
+            egress_segments(d, c, popcount8(m_tkeep[1-d][c]), m_tlast[1-d][c] && m_tkeep[1-d][c] == 8'h00);
+    end
+  end
+
+  // The guarantee of the interface specification, Register map: a channel that stays eligible for
+  // n consecutive periods of 256 cycles is granted at least (n - 1) x RATE wire bytes in them.
+  // Windows are counted at the egress port, slide by one period and are not aligned with the
+  // scheduler's periods, so each spans n + 1 periods, which hold n whole ones. Every segment granted
+  // in them reaches the egress port within RATE_EGRESS_DELAY cycles with every port ready, so each
+  // window is extended by that much.
+  localparam int RATE_PERIOD = 256;
+  localparam int RATE_WINDOW_PERIODS = 16;
+  localparam int RATE_BOUND_PERIODS = RATE_WINDOW_PERIODS - 1;
+  localparam int RATE_EGRESS_DELAY = 128;
+  localparam int RATE_WINDOW = (RATE_WINDOW_PERIODS + 1) * RATE_PERIOD + RATE_EGRESS_DELAY;
+  localparam int RATE_SETTLE = 4000;
+  localparam int RATE_SPAN = 24000;
+
+  function automatic void check_rate_windows(int d, int c, int rate, longint start, longint stop);
+    longint bound = longint'(RATE_BOUND_PERIODS) * rate;
+    longint worst = -1;
+    longint worst_start = 0;
+    int first = 0;
+    int windows = 0;
+    for (longint t = start; t + RATE_WINDOW - RATE_EGRESS_DELAY <= stop; t += RATE_PERIOD) begin
+      longint bytes = 0;
+      while (first < done_cycle[d][c].size() && done_cycle[d][c][first] < t) first++;
+      for (int i = first; i < done_cycle[d][c].size() && done_cycle[d][c][i] < t + RATE_WINDOW; i++)
+        bytes += done_wire[d][c][i];
+      if (worst < 0 || bytes < worst) begin
+        worst = bytes;
+        worst_start = t;
+      end
+      windows++;
+    end
+    result($sformatf("rate_window_min_%s_to_%s_channel_%0d", die_name(d), die_name(1 - d), c), real'(worst),
+           "wire_bytes");
+    if (worst < bound)
+      error($sformatf("%s to %s channel %0d: %0d wire bytes at egress in cycles %0d to %0d, expected at least %0d (%0d x RATE %0d), worst of %0d windows",
+                      die_name(d), die_name(1 - d), c, worst, worst_start, worst_start + RATE_WINDOW, bound,
+                      RATE_BOUND_PERIODS, rate, windows));
+  endfunction
+
   // rated channels backlogged past the link rate
   task automatic test_rate_weights(input int channels, input int heavy_count, input int heavy, input int light);
     int rate [N];
@@ -2657,27 +2818,165 @@ module tb_top #(
       apb_wait(d);
     end
 
+    for (int d = 0; d < 2; d++) begin
+      track_source[d] = monitor[d];
+      monitor[d].record_segments = 1'b1;
+    end
+    track_egress = 1'b1;
     for (int c = 0; c < N; c++) begin
       backlog[0][c] = c < channels;
       backlog[1][c] = c < channels;
     end
-    start = cycle + 1500;
-    stop = cycle + 6500;
-    model.window_start = start;
-    model.window_end = stop;
-    keep_backlogged(stop, backlog, 256, 1024, KEEP_FULL, 64);
+    // packets of 4 to 60 beats, random TKEEP on the last
+    start = cycle + RATE_SETTLE;
+    stop = start + RATE_SPAN;
+    keep_backlogged(stop, backlog, 25, 480, KEEP_RANDOM_LAST, 64);
+    repeat (RATE_EGRESS_DELAY) @(posedge clk);
 
-    for (int d = 0; d < 2; d++) begin
-      for (int c = 0; c < channels; c++) begin
-        real delivered = real'(model.window_bytes[d][c]) * 256.0 / real'(stop - start);
-        result($sformatf("rate_%s_to_%s_channel_%0d", die_name(d), die_name(1 - d), c), delivered,
-               "bytes/256cycles");
-        if (delivered < 0.97 * real'(rate[c]))
-          error($sformatf("%s to %s channel %0d delivered %0.1f bytes per 256 cycles, programmed %0d",
-                          die_name(d), die_name(1 - d), c, delivered, rate[c]));
+    $display("longest time from the wire to the egress port: %0d cycles", wire_to_egress_max);
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < channels; c++) check_rate_windows(d, c, rate[c], start, stop);
+    drain(60000);
+  endtask
+
+  // reserved credit is spent before pool credit: B's port 15 never frees a slot, so the first four
+  // segments of channel 15 take its four reserved credits and the next ones take pool credit
+  localparam int RESERVED_CHANNEL = 15;
+  localparam int RESERVED_DEFAULT = 4;
+  int reserved_lengths [6] = '{16, 24, 20, 40, 12, 32};
+
+  task automatic reserved_first_setup();
+    sink_stall[DIE_B][RESERVED_CHANNEL] = 1'b1;
+    monitor[DIE_A].record_segments = 1'b1;
+    foreach (reserved_lengths[i])
+      push_packet(DIE_A, RESERVED_CHANNEL, make_packet(stimulus, reserved_lengths[i], KEEP_FULL,
+                                                       4'(stimulus.range(0, 15))));
+  endtask
+
+  function automatic int pool_count(wire_segment_t seen [$], int limit);
+    int count = 0;
+    for (int i = 0; i < limit; i++) count += int'(seen[i].pool);
+    return count;
+  endfunction
+
+  task automatic test_reserved_first();
+    wire_segment_t seen [$];
+    string bits = "";
+    int waited = 0;
+
+    while (seen.size() < $size(reserved_lengths) && waited < 3000) begin
+      while (monitor[DIE_A].segment_log.size() > 0) begin
+        wire_segment_t segment = monitor[DIE_A].segment_log.pop_front();
+        if (segment.channel == RESERVED_CHANNEL) seen.push_back(segment);
+      end
+      @(posedge clk);
+      waited++;
+    end
+    foreach (seen[i]) bits = {bits, $sformatf(" %0d", seen[i].pool)};
+    if (monitor[DIE_B].freed_advertised[RESERVED_CHANNEL] != 0 ||
+        monitor[DIE_B].freed_advertised[N + RESERVED_CHANNEL] != 0)
+      error($sformatf("die B advertised freed slots of channel %0d with its egress port stalled", RESERVED_CHANNEL));
+    $display("die A channel %0d segments, pool bit in wire order:%s", RESERVED_CHANNEL, bits);
+    if (seen.size() < $size(reserved_lengths))
+      error($sformatf("die A sent %0d segments on channel %0d within 3000 cycles, expected %0d", seen.size(),
+                      RESERVED_CHANNEL, $size(reserved_lengths)));
+    foreach (seen[i]) begin
+      bit expected_pool = i >= RESERVED_DEFAULT;
+      if (seen[i].length != reserved_lengths[i])
+        error($sformatf("die A channel %0d segment %0d has %0d bytes, expected %0d", RESERVED_CHANNEL, i + 1,
+                        seen[i].length, reserved_lengths[i]));
+      if (seen[i].pool != expected_pool) begin
+        error($sformatf("die A channel %0d segment %0d (%0d bytes) sent with pool bit %0d, expected %0d: %0d of %0d reserved credits were in use and none freed",
+                        RESERVED_CHANNEL, i + 1, seen[i].length, seen[i].pool, expected_pool,
+                        i - pool_count(seen, i), RESERVED_DEFAULT));
+        break;
       end
     end
+    monitor[DIE_A].record_segments = 1'b0;
+    sink_stall[DIE_B][RESERVED_CHANNEL] = 1'b0;
+    drain(20000);
+  endtask
+
+  longint feed_stop;
+
+  task automatic share_feed(input int channel);
+    while (cycle < feed_stop) begin
+      for (int c = 0; c < N; c++) begin
+        if (c == channel) begin
+          if (queued_beats(DIE_A, c) < 256) add_packet(DIE_A, c, 1008, 1008, KEEP_FULL);
+        end else if (queued_beats(DIE_A, c) < 24) begin
+          add_packet(DIE_A, c, 1, 96, KEEP_RANDOM_LAST);
+        end
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  task automatic share_setup();
+    set_ports(0, 100);
+    track_source[DIE_A] = rx_monitor;
+    rx_monitor.record_segments = 1'b1;
+    track_egress = 1'b1;
+  endtask
+
+  task automatic test_egress_share(input int channel);
+    real share;
+    real target = real'(SHARE_TARGET_BEATS) / real'(SHARE_TARGET_CYCLES);
+
+    share_setup();
+    for (int c = 0; c < N; c++) if (c != channel) sink_ready_percent[DIE_B][c] = SHARE_OTHER_READY;
+    feed_stop = 64'h7fff_ffff_ffff_ffff;
+    fork
+      share_feed(channel);
+    join_none
+    for (int round = 0; round < SHARE_ROUNDS; round++) begin
+      int waited = 0;
+      sink_stall[DIE_B][channel] = 1'b1;
+      repeat (SHARE_STALL) @(posedge clk);
+      $display("cycle %0d: round %0d, port %0d ready with %0d segments stored", cycle, round, channel,
+               tracked[DIE_A][channel].size());
+      sink_stall[DIE_B][channel] = 1'b0;
+      share_channel = channel;
+      while (tracked[DIE_A][channel].size() > SHARE_STORED_OVER && waited < SHARE_ROUND_LIMIT) begin
+        @(posedge clk);
+        waited++;
+      end
+      share_channel = -1;
+    end
+    feed_stop = cycle;
+    for (int c = 0; c < N; c++) sink_ready_percent[DIE_B][c] = 100;
+
+    share = share_cycles == 0 ? 0.0 : real'(share_beats) / real'(share_cycles);
+    result($sformatf("egress_share_channel_%0d", channel), share, "beats/cycle");
+    if (share_cycles == 0)
+      error($sformatf("B egress port %0d never had more than %0d segments stored while ready", channel,
+                      SHARE_STORED_OVER));
+    else if (share_beats * SHARE_TARGET_CYCLES < share_cycles * SHARE_TARGET_BEATS)
+      error($sformatf("B egress port %0d took %0d beats in %0d cycles with more than %0d of its segments stored (%0.3f beats per cycle), expected at least %0.3f (%0d in %0d)",
+                      channel, share_beats, share_cycles, SHARE_STORED_OVER, share, target, SHARE_TARGET_BEATS,
+                      SHARE_TARGET_CYCLES));
     drain(60000);
+  endtask
+
+  task automatic test_egress_wait_all();
+    longint start;
+    share_setup();
+    feed_stop = cycle + WAIT_STALL + WAIT_RUN;
+    fork
+      share_feed(15);
+    join_none
+    for (int c = 0; c < N; c++) sink_stall[DIE_B][c] = 1'b1;
+    repeat (WAIT_STALL) @(posedge clk);
+    for (int c = 0; c < N; c++) sink_stall[DIE_B][c] = 1'b0;
+    start = cycle;
+    wait_watch = 1'b1;
+    drain(60000);
+    wait_watch = 1'b0;
+    result("egress_wait_max", real'(wait_max), "cycles");
+    if (wait_max > EGRESS_WAIT_BOUND)
+      error($sformatf("B egress port %0d was ready with a stored segment and took no beat for %0d cycles (cycles %0d to %0d, %0d after the ports became ready), bound %0d",
+                      wait_port, wait_max, wait_end - wait_max + 1, wait_end, wait_end - wait_max + 1 - start,
+                      EGRESS_WAIT_BOUND));
   endtask
 
   initial begin
@@ -2725,6 +3024,8 @@ module tb_top #(
         reset_when_seen(5000);
       join_none
     end
+
+    if (test_name == "reserved_first") reserved_first_setup();
 
     power_on();
     if (test_name == "init_cross_reset") wait (seen_reset_cycle >= 0 || cycle > 5000);
@@ -2795,6 +3096,10 @@ module tb_top #(
       "retrain_lost_init": test_retrain_lost_init();
       "rate_weights": test_rate_weights(16, 2, 1400, 200);
       "rate_weights_eight": test_rate_weights(8, 1, 1433, 500);
+      "reserved_first": test_reserved_first();
+      "egress_share_15": test_egress_share(15);
+      "egress_share_13": test_egress_share(13);
+      "egress_wait_all": test_egress_wait_all();
       "proto_kind": test_proto_kind();
       "init_cross_reset": test_init_cross_reset();
       default: error($sformatf("unknown test %s", test_name));
