@@ -646,9 +646,9 @@ module bl_tunnel_regs #(
       i_apb_paddr
   ) && $stable(
       i_apb_pwrite
-  ) && $stable(
+  ) && (!i_apb_pwrite || $stable(
       i_apb_pwdata
-  ) && $stable(
+  )) && $stable(
       i_apb_pstrb
   ))
   else $error("bl_tunnel_regs: APB access changed during wait states");
