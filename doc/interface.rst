@@ -486,15 +486,20 @@ AXI4-Lite manager port. The far side returns one response segment (channel 17)
 per request, in request order, and the local side completes the accesses on B
 and R in the order their addresses were accepted.
 
-Up to four accesses are outstanding. An access is outstanding from the
-acceptance of its address until its response is raised on B or R.
-``o_s_axil_awready`` is low while a write address waits for its data or when
-four accesses are outstanding, and ``o_s_axil_arready`` is low while a read
-address waits to be queued or when four are outstanding. When only one more access can be accepted and a write
-address is taken, ``o_s_axil_arready`` is low in that cycle. ``o_s_axil_wready`` is low while a data beat waits for its address. A
-write is queued once both its address and its data have arrived, and a read
-accepted after a write address (or in the same cycle) is queued behind that
-write.
+Up to four accesses are outstanding. An access is outstanding from its
+acceptance until its response is raised on B or R. ``o_s_axil_awready`` and
+``o_s_axil_wready`` are raised together, and only in a cycle in which
+``i_s_axil_awvalid`` and ``i_s_axil_wvalid`` are both high, so a write is
+accepted with its address and data in one cycle. ``o_s_axil_arready`` does not
+depend on the write channels. A read is therefore never held behind a write
+address whose data has not arrived, and a manager may hold the data of a
+write until a read issued after its address has returned. All three are low when four accesses are
+outstanding. ``o_s_axil_arready`` is also low while an accepted read waits to
+be queued, and ``o_s_axil_awready`` and ``o_s_axil_wready`` while an accepted
+write waits. When only one more access can be accepted and
+``i_s_axil_arvalid`` is high, the read takes it and the write waits. Accesses
+are queued, sent and completed in the order of acceptance, and a read and a
+write accepted in the same cycle are queued with the write first.
 
 Every access carries an 8-bit tag, taken from a counter that advances by one
 for every queued access and is reset only by ``i_rst_n``. A response segment
@@ -863,10 +868,13 @@ When requests meet
    * - tunnel access and a link retrain
      - the access completes normally if the link returns within the timeout
    * - AW and W of one write on the subordinate port
-     - accepted independently, in any order. The write is sent once both
-       have arrived.
-   * - AR and AW in the same cycle
+     - accepted together in one cycle, once both are valid
+   * - AW valid without W, and AR, on the subordinate port
+     - the read is accepted and completes, and the write waits for its data
+   * - AR and a write accepted in the same cycle
      - the write is queued first
+   * - AR and a write, with room for one more access
+     - the read is accepted and the write waits
 
 Performance
 -----------

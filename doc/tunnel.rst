@@ -19,14 +19,16 @@ outputs and the tunnel credits are held at zero.
 Subordinate side
 ----------------
 
-AW, W and AR each have a one-entry holding register behind its own clock
-gate. A table of four entries
+A write (AW and W together) and a read (AR) each have a one-entry holding
+register behind its own clock gate. AWREADY and WREADY are one signal, raised
+only while AWVALID and WVALID are both high, so no address waits for its data
+and ARREADY never waits on the write channels. A table of four entries
 (``TUNNEL_OUTSTANDING``) holds the queued accesses, and an entry is reserved
-as soon as an address is accepted, so a held address can always be queued.
-One access is queued per cycle. A read held with no write address ahead of it
-goes first, and otherwise a write is queued once its address and data are
-both held. A read that arrives while a write address is held, or together
-with one, is marked as behind that write and waits until it is queued.
+as soon as an access is accepted, so a held access can always be queued. When
+one entry is left, a waiting read takes it. One access is queued per cycle. A
+read held with no write ahead of it goes first. A read that arrives while a
+write is held, or together with one, is marked as behind that write and waits
+until the write is queued.
 
 The table is a ring with four pointers, which always keep the order head,
 match, send, tail. Match, send and tail are 8-bit counts of queued accesses,
@@ -135,7 +137,7 @@ Timing
 
    * - path
      - cycles
-   * - last of AW and W (or AR) accepted to ``o_tun_req_valid``
+   * - AW and W (or AR) accepted to ``o_tun_req_valid``
      - 2, or 3 when a response completes an access in the queueing cycle
    * - response segment received to BVALID or RVALID, idle table
      - 1
@@ -168,6 +170,8 @@ Assertions
      - no access is queued into a full table, or in a cycle in which a
        response completes one, and no request is popped while none is
        offered
+   * - ``bl_tunnel_axil_sub``
+     - AWREADY is raised only with AWVALID and WVALID high
    * - ``bl_tunnel_axil_mgr``
      - AWVALID, WVALID and ARVALID with their payloads stay stable until
        taken

@@ -256,35 +256,22 @@ module bl_tunnel #(
   end else begin : g_no_tunnel
     localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-    // every access ends with SLVERR
-    logic aw_held_r;
-    logic w_held_r;
+    // every access ends with SLVERR, a write taken with its address and data together
     logic bvalid_r;
     logic rvalid_r;
-    logic aw_done;
-    logic w_done;
 
-    assign o_s_axil_awready = i_rst_n && !aw_held_r && !bvalid_r;
-    assign o_s_axil_wready = i_rst_n && !w_held_r && !bvalid_r;
-    assign aw_done = aw_held_r || (i_s_axil_awvalid && o_s_axil_awready);
-    assign w_done = w_held_r || (i_s_axil_wvalid && o_s_axil_wready);
+    assign o_s_axil_awready = i_rst_n && i_s_axil_awvalid && i_s_axil_wvalid && !bvalid_r;
+    assign o_s_axil_wready  = o_s_axil_awready;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        aw_held_r <= 1'b0;
-        w_held_r  <= 1'b0;
-        bvalid_r  <= 1'b0;
-        rvalid_r  <= 1'b0;
+        bvalid_r <= 1'b0;
+        rvalid_r <= 1'b0;
       end else begin
         if (bvalid_r) begin
           bvalid_r <= !i_s_axil_bready;
-        end else if (aw_done && w_done) begin
-          bvalid_r  <= 1'b1;
-          aw_held_r <= 1'b0;
-          w_held_r  <= 1'b0;
         end else begin
-          aw_held_r <= aw_done;
-          w_held_r  <= w_done;
+          bvalid_r <= o_s_axil_awready;
         end
 
         if (rvalid_r) begin

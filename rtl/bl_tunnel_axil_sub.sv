@@ -71,11 +71,10 @@ module bl_tunnel_axil_sub #(
   localparam int unsigned RSP_WRITE_BIT = 10;
   localparam int unsigned RSP_DATA_LSB = 16;
 
-  // address and data holding registers
-  logic aw_held_r;
+  // write and read holding registers
+  logic write_held_r;
   logic [ADDR_WIDTH-1:0] aw_addr_r;
   logic [2:0] aw_prot_r;
-  logic w_held_r;
   logic [DATA_WIDTH-1:0] w_data_r;
   logic [STRB_WIDTH-1:0] w_strb_r;
   logic ar_held_r;
@@ -116,8 +115,7 @@ module bl_tunnel_axil_sub #(
   logic table_full;
   logic [POINTER_WIDTH-1:0] reserved;
   logic [POINTER_WIDTH-1:0] free;
-  logic aw_take;
-  logic w_take;
+  logic write_take;
   logic ar_take;
   logic enq_write;
   logic enq_read;
@@ -145,64 +143,55 @@ module bl_tunnel_axil_sub #(
   assign send_index = send_r[INDEX_WIDTH-1:0];
   assign tail_index = tail_r[INDEX_WIDTH-1:0];
 
-  // acceptance, a table entry is reserved when the address arrives
+  // acceptance, a table entry is reserved when the access is taken
   assign match_low = match_r[POINTER_WIDTH-1:0];
   assign send_low = send_r[POINTER_WIDTH-1:0];
   assign tail_low = tail_r[POINTER_WIDTH-1:0];
   assign used = tail_low - head_r;
   assign table_full = used == POINTER_WIDTH'(OUTSTANDING);
-  assign reserved = used + POINTER_WIDTH'(aw_held_r) + POINTER_WIDTH'(ar_held_r);
+  assign reserved = used + POINTER_WIDTH'(write_held_r) + POINTER_WIDTH'(ar_held_r);
   assign free = POINTER_WIDTH'(OUTSTANDING) - reserved;
 
-  assign o_s_axil_awready = i_rst_n && !aw_held_r && free != '0;
-  assign o_s_axil_wready = i_rst_n && !w_held_r;
-  // a write address taken in the same cycle gets the last free entry
-  assign o_s_axil_arready = i_rst_n && !ar_held_r && free > POINTER_WIDTH'(aw_take);
+  // A write is taken only with its address and data together, so no read
+  // waits on W. A read taken in the same cycle gets the last free entry.
+  assign o_s_axil_arready = i_rst_n && !ar_held_r && free != '0;
+  assign o_s_axil_awready = i_rst_n && i_s_axil_awvalid && i_s_axil_wvalid && !write_held_r
+      && free > POINTER_WIDTH'(ar_take);
+  assign o_s_axil_wready = o_s_axil_awready;
 
-  assign aw_take = i_s_axil_awvalid && o_s_axil_awready;
-  assign w_take = i_s_axil_wvalid && o_s_axil_wready;
+  assign write_take = o_s_axil_awready;
   assign ar_take = i_s_axil_arvalid && o_s_axil_arready;
 
   // An older read goes ahead of a write. Nothing is queued in a cycle that
   // completes an access, so the table takes one result word per cycle.
   assign enq_read = ar_held_r && !ar_behind_r && !rsp_hit;
-  assign enq_write = aw_held_r && w_held_r && !(ar_held_r && !ar_behind_r) && !rsp_hit;
+  assign enq_write = write_held_r && !(ar_held_r && !ar_behind_r) && !rsp_hit;
   assign enq = enq_read || enq_write;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_held_r   <= 1'b0;
-      w_held_r    <= 1'b0;
-      ar_held_r   <= 1'b0;
-      ar_behind_r <= 1'b0;
+      write_held_r <= 1'b0;
+      ar_held_r    <= 1'b0;
+      ar_behind_r  <= 1'b0;
     end else begin
-      aw_held_r <= aw_take || (aw_held_r && !enq_write);
-      w_held_r  <= w_take || (w_held_r && !enq_write);
-      ar_held_r <= ar_take || (ar_held_r && !enq_read);
+      write_held_r <= write_take || (write_held_r && !enq_write);
+      ar_held_r    <= ar_take || (ar_held_r && !enq_read);
       if (ar_take) begin
-        ar_behind_r <= (aw_held_r && !enq_write) || aw_take;
+        ar_behind_r <= (write_held_r && !enq_write) || write_take;
       end else if (enq_write) begin
         ar_behind_r <= 1'b0;
       end
     end
   end
 
-  logic aw_gclk;
-  logic w_gclk;
+  logic write_gclk;
   logic ar_gclk;
 
-  bl_clock_gate u_aw_gate (
+  bl_clock_gate u_write_gate (
       .i_clk    (i_clk),
-      .i_en     (aw_take),
+      .i_en     (write_take),
       .i_test_en(1'b0),
-      .o_gclk   (aw_gclk)
-  );
-
-  bl_clock_gate u_w_gate (
-      .i_clk    (i_clk),
-      .i_en     (w_take),
-      .i_test_en(1'b0),
-      .o_gclk   (w_gclk)
+      .o_gclk   (write_gclk)
   );
 
   bl_clock_gate u_ar_gate (
@@ -212,14 +201,11 @@ module bl_tunnel_axil_sub #(
       .o_gclk   (ar_gclk)
   );
 
-  always_ff @(posedge aw_gclk) begin
+  always_ff @(posedge write_gclk) begin
     aw_addr_r <= i_s_axil_awaddr;
     aw_prot_r <= i_s_axil_awprot;
-  end
-
-  always_ff @(posedge w_gclk) begin
-    w_data_r <= i_s_axil_wdata;
-    w_strb_r <= i_s_axil_wstrb;
+    w_data_r  <= i_s_axil_wdata;
+    w_strb_r  <= i_s_axil_wstrb;
   end
 
   always_ff @(posedge ar_gclk) begin
@@ -463,7 +449,7 @@ module bl_tunnel_axil_sub #(
   assign o_credit_rsp = credit_r;
   assign o_timeout = timeout_r;
   assign o_stale = stale_r;
-  assign o_busy = send_low != tail_low || aw_held_r || w_held_r || ar_held_r;
+  assign o_busy = send_low != tail_low || write_held_r || ar_held_r;
 
   logic unused_rsp;
   assign unused_rsp = ^i_rsp_data[TUNNEL_SEG_WIDTH-1:RSP_DATA_LSB+DATA_WIDTH];
@@ -513,6 +499,11 @@ module bl_tunnel_axil_sub #(
   a_enq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> !table_full)
   else $error("bl_tunnel_axil_sub: access queued into a full table");
+
+  a_write_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_awready |-> o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid)
+  else $error("bl_tunnel_axil_sub: write address taken without its data");
 
 `endif
 
