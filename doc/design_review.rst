@@ -45,9 +45,14 @@ First review
        access with wrong data.
      - high
      - 8-bit tags matched only against the oldest access, unsent requests
-       withdrawn, responses of a lost peer discarded.
+       withdrawn, responses of a lost peer discarded. A request counts as
+       sent only when its DATA flit starts, so one that waits in the
+       transmitter across a retrain is dropped there once its access has
+       ended, and its credit passes to the next request.
      - ``make top`` tests ``tunnel_stale`` (a response delayed past the
        timeout while new accesses are issued) and ``tunnel_far_reset``.
+       Open: a top-level test that drops the link while a request waits in
+       the transmitter and keeps it down past the timeout.
    * - 4
      - After a peer-reset flush the transmit stream restarts inside a
        segment, and the receiver parses data as a header.

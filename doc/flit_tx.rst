@@ -131,6 +131,7 @@ The header is placed at the fill offset. Data past offset 56 continues at
 offset 0 of the next flit buffer, which opens with one piece. A flit is closed:
 
 * full, when its data reaches offset 54 or more (the remaining bytes are zero),
+* right after a tunnel request, so a request flit holds nothing else,
 * with padding, when a further piece would break the piece or debt rule, when a
   waiting grant cannot join it (a waiting tunnel segment always closes an open
   flit), or when it is the oldest flit buffer and no grant joins it in that
@@ -169,6 +170,12 @@ and the rest in the next. A word that spills into the next buffer lands
 before the buffer it is counted in is complete, and buffers are sent in order,
 so the next buffer never starts without it. A closed buffer with a zero count
 is complete.
+
+A request flit is marked as such. When it is the oldest buffer and
+``i_tun_req_stale`` is high, its access has ended, so the buffer is freed
+without being sent and ``o_tun_req_dropped`` pulses. Otherwise
+``o_tun_req_sent`` pulses when it starts (see the register tunnel in
+``tunnel.rst``).
 
 Assembly buffer
 ---------------

@@ -507,22 +507,30 @@ is compared with the oldest access that was sent and has not ended. It
 completes that access when both its tag and its write bit match. Any other
 response segment is stale. It is dropped and counted (``CNT_TUNNEL_STALE``).
 
+A request is sent when the DATA flit that carries it first starts on
+``o_phy_tx_data``. Replays of that flit do not count. A DATA flit that carries
+a request segment carries no other segment.
+
 Each access has a timer, loaded with ``TUNNEL_TIMEOUT`` (default 4096) when
 the access is queued. An access that has no response when its timer reaches
 zero ends with SLVERR, and a read that ends this way returns zero. It is
 counted (``CNT_TUNNEL_TIMEOUT``) and sets IRQ_STATUS bit 7. A request that
-had not yet been sent is withdrawn and never reaches the far die. Because
-accesses end in order, an access whose timer expires while an older one is
-still waiting ends right after the older one. With an unchanged
-``TUNNEL_TIMEOUT`` this never happens. A value of zero ends every access one
-cycle after it is queued. A late response to an access that timed out is
-stale. A response that arrives in the cycle its access expires completes the
-access normally. A request that is sent in the cycle its timer expires counts
-as sent, so it ends with SLVERR in the next cycle and its response is stale.
+had not yet been sent is withdrawn and never reaches the far die, also when
+the transmitter had already taken it. The request credit it held is spent by
+the next request. Because accesses end in order, an access whose timer
+expires while an older one is still waiting ends right after the older one.
+With an unchanged ``TUNNEL_TIMEOUT`` this never happens. A value of zero ends
+every access one cycle after it is queued. A late response to an access that
+timed out is stale. A response that arrives in the cycle its access expires
+completes the access normally. A request whose DATA flit starts in the cycle
+its timer expires counts as sent, so its access still ends with SLVERR and
+its response is stale.
 
 While the link is not ACTIVE, queued accesses wait and their timers run. An
 access that is outstanding across a retrain completes normally if its response
-arrives before its timer expires.
+arrives before its timer expires. A request that was not sent before the link
+left ACTIVE waits, and is sent after the link is ACTIVE again only if its
+access has not ended.
 
 When the peer is lost (a peer reset or a link restart) every outstanding
 access that was queued before that cycle ends with SLVERR, without counting a
@@ -866,7 +874,9 @@ When requests meet
      - their order on the wire and at egress is free. Within a channel order
        is kept.
    * - tunnel access and a link retrain
-     - the access completes normally if the link returns within the timeout
+     - the access completes normally if the link returns within the timeout.
+       Otherwise it ends with SLVERR, and its request is never sent unless
+       it was sent before the link left ACTIVE.
    * - AW and W of one write on the subordinate port
      - accepted together in one cycle, once both are valid
    * - AW valid without W, and AR, on the subordinate port
@@ -875,6 +885,9 @@ When requests meet
      - the write is queued first
    * - AR and a write, with room for one more access
      - the read is accepted and the write waits
+   * - a request's DATA flit and the expiry of its timer in the same cycle
+     - the request counts as sent, the access ends with SLVERR and its
+       response is stale
 
 Performance
 -----------

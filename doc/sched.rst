@@ -51,7 +51,9 @@ Ports
      - one-hot, removes the descriptor in the cycle it is granted
    * - ``i_tun_req_*``, ``i_tun_rsp_*``
      - in
-     - head of the tunnel request and response queues (valid, length, data)
+     - head of the tunnel request and response queues (valid, length, data),
+       and ``i_tun_req_credited`` when the request reuses a dropped
+       request's credit
    * - ``o_tun_req_pop``, ``o_tun_rsp_pop``
      - out
      - removes the tunnel segment in the cycle it is granted
@@ -208,6 +210,8 @@ A stream segment, zero-length segments included, is charged to one class:
 
 The pool bit of the header records which. Tunnel requests use class 32 with
 limit ``tunnel_req_depth``, and responses class 33 with ``tunnel_rsp_depth``.
+A request popped with ``i_tun_req_credited`` high takes the credit of a
+request that the transmitter dropped, so it is neither checked nor counted.
 The use of a class is ``(sent - i_peer_credit[class])`` modulo the counter
 width, and the counters are only as wide as the use can grow.
 

@@ -44,9 +44,9 @@ never more than four apart, they are compared on their low three bits.
    * - head
      - ended, waiting to be raised on B or R
    * - match
-     - sent, waiting for a response
+     - popped by ``bl_sched``, waiting for a response
    * - send
-     - queued, not yet sent
+     - queued, not yet popped
    * - tail
      - free
 
@@ -70,6 +70,25 @@ The entry at send is offered to ``bl_sched`` on ``o_tun_req_*`` and
 pointers and the peer's tunnel option only, and it may fall without a pop
 when that request is withdrawn.
 
+A popped request is not yet sent. It waits in the output stage of
+``bl_sched`` or in a flit buffer of ``bl_flit_tx`` until its DATA flit
+starts, which can be long after the pop when the link leaves ACTIVE. The
+planner gives a request a flit of its own, and reports each request flit it
+starts (``i_tun_req_sent``). Popped requests reach the flit start in pop
+order, so a 3-bit count of the unsent ones is enough to know which they are:
+the newest of the popped entries. When that count exceeds the number of
+popped accesses still outstanding, the oldest unsent request belongs to an
+access that has ended, and ``o_tun_req_stale`` is raised. The planner then
+frees that flit in turn instead of sending it (``i_tun_req_dropped``).
+``o_tun_req_stale`` comes from registers, so a flit that starts in the cycle
+its access expires is sent.
+
+A dropped request had spent a request class credit at its pop, and the peer
+never returns it. The subordinate counts such credits and raises
+``o_tun_req_credited`` while it holds one. The next request is then popped
+without a credit check and without counting in the class, which keeps the
+class use exact. Both counts are cleared by ``i_flush``.
+
 A received response is compared in the cycle it arrives, against the match
 count and the write bit of the entry at match, and only while match is behind
 send.
@@ -82,10 +101,10 @@ access ends once the count has reached the deadline, which is read from the
 sign of one 18-bit subtraction. The count is two bits wider than the timeout
 because an entry can become the match entry up to one full timeout after its
 deadline (when the timeout was lowered while older accesses waited), and it
-must still read as expired then. If the entry that ends was not sent, send
-moves on with match, which withdraws the request. A response takes priority
-over the expiry in the same cycle, and a pop in the expiry cycle makes the
-request count as sent.
+must still read as expired then. If the entry that ends was not popped, send
+moves on with match, which withdraws the request, and a request popped in
+that cycle is dropped by the planner. A response takes priority over the
+expiry in the same cycle.
 
 The entries at send, match and head are read through one-hot AND-OR selects
 decoded from the low pointer bits. The manager side reads its queue head and
@@ -172,6 +191,12 @@ Assertions
        offered
    * - ``bl_tunnel_axil_sub``
      - AWREADY is raised only with AWVALID and WVALID high
+   * - ``bl_tunnel_axil_sub``
+     - a request is reported sent or dropped only while one is unsent, a
+       sent request belongs to an outstanding access and a dropped one to an
+       ended access, and at most four requests are unsent or credits held
+   * - ``bl_flit_tx_plan``
+     - a flit that holds a request holds nothing else
    * - ``bl_tunnel_axil_mgr``
      - AWVALID, WVALID and ARVALID with their payloads stay stable until
        taken

@@ -174,6 +174,10 @@ module bl_d2d #(
   logic [SEG_LEN_WIDTH-1:0] tun_req_len;
   logic [TUNNEL_SEG_WIDTH-1:0] tun_req_data;
   logic tun_req_pop;
+  logic tun_req_credited;
+  logic tun_req_sent;
+  logic tun_req_dropped;
+  logic tun_req_stale;
   logic tun_rsp_valid;
   logic [SEG_LEN_WIDTH-1:0] tun_rsp_len;
   logic [TUNNEL_SEG_WIDTH-1:0] tun_rsp_data;
@@ -394,6 +398,7 @@ module bl_d2d #(
     .i_tun_req_len     (tun_req_len),
     .i_tun_req_data    (tun_req_data),
     .o_tun_req_pop     (tun_req_pop),
+    .i_tun_req_credited(tun_req_credited),
     .i_tun_rsp_valid   (tun_rsp_valid),
     .i_tun_rsp_len     (tun_rsp_len),
     .i_tun_rsp_data    (tun_rsp_data),
@@ -434,6 +439,9 @@ module bl_d2d #(
     .i_grant_word      (grant_word),
     .i_grant_discard   (grant_discard),
     .i_grant_data      (grant_data),
+    .i_tun_req_stale   (tun_req_stale),
+    .o_tun_req_sent    (tun_req_sent),
+    .o_tun_req_dropped (tun_req_dropped),
     .o_rd_push         (rd_push),
     .o_rd_push_channel (rd_push_channel),
     .o_rd_push_word    (rd_push_word),
@@ -647,6 +655,10 @@ module bl_d2d #(
     .o_tun_req_len      (tun_req_len),
     .o_tun_req_data     (tun_req_data),
     .i_tun_req_pop      (tun_req_pop),
+    .o_tun_req_credited (tun_req_credited),
+    .i_tun_req_sent     (tun_req_sent),
+    .i_tun_req_dropped  (tun_req_dropped),
+    .o_tun_req_stale    (tun_req_stale),
     .o_tun_rsp_valid    (tun_rsp_valid),
     .o_tun_rsp_len      (tun_rsp_len),
     .o_tun_rsp_data     (tun_rsp_data),

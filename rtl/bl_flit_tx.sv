@@ -13,6 +13,9 @@ module bl_flit_tx #(
   input  logic             [$clog2(bl_pkg::SEGBUF_REGION_WORDS)-1:0] i_grant_word,
   input  logic                                                       i_grant_discard,
   input  logic             [           bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_grant_data,
+  input  logic                                                       i_tun_req_stale,
+  output logic                                                       o_tun_req_sent,
+  output logic                                                       o_tun_req_dropped,
 
   output logic o_rd_push,
   output logic [$clog2(bl_pkg::MAX_CHANNELS)-1:0] o_rd_push_channel,
@@ -170,7 +173,10 @@ module bl_flit_tx #(
     .o_tx_pieces      (tx_pieces),
     .o_tx_end         (tx_end),
     .o_tx_pad         (tx_pad),
-    .o_idle           (plan_idle)
+    .o_idle           (plan_idle),
+    .i_req_stale      (i_tun_req_stale),
+    .o_req_sent       (o_tun_req_sent),
+    .o_req_dropped    (o_tun_req_dropped)
   );
 
   assign hdr_mask = hdr_tunnel ? HDR_LANE_BYTES'((16'h1 << (SEG_HDR_BYTES + 32'(i_grant_hdr.length))) - 1'b1)

@@ -40,7 +40,11 @@ module bl_flit_tx_plan #(
   output logic [             1:0] o_tx_pieces,
   output logic [OFFSET_WIDTH-1:0] o_tx_end,
   output logic                    o_tx_pad,
-  output logic                    o_idle
+  output logic                    o_idle,
+
+  input  logic i_req_stale,
+  output logic o_req_sent,
+  output logic o_req_dropped
 );
 
   import bl_pkg::*;
@@ -80,6 +84,11 @@ module bl_flit_tx_plan #(
   logic [BUF_WIDTH-1:0] tx_ptr_r;
   logic [BUF_WIDTH-1:0] tx_ptr_nxt;
 
+  // flits that hold a tunnel request and nothing else
+  logic [FLITS-1:0] request_r;
+  logic [FLITS-1:0] request_nxt;
+  logic skip;
+
   // drain after flush
   logic drain_r;
   logic drain_nxt;
@@ -113,6 +122,10 @@ module bl_flit_tx_plan #(
     end
   end
 
+  // A request whose access has ended is never sent. Its flit is freed in turn
+  // instead, which is why a tunnel request takes a flit of its own.
+  assign skip = request_r[tx_ptr_r] && i_req_stale;
+
   // A buffer is free again in the cycle its flit starts. Its beat 1 is read in
   // the next cycle, which is safe because a header placed in a buffer that is
   // not open starts at offset 0, and read data lands two cycles after a grant.
@@ -120,13 +133,14 @@ module bl_flit_tx_plan #(
 
   always_comb begin
     for (int f = 0; f < FLITS; f++) begin
-      buf_free[f] = !used_r[f] || (i_tx_start && tx_ptr_r == BUF_WIDTH'(f));
+      buf_free[f] = !used_r[f] || ((i_tx_start || skip) && tx_ptr_r == BUF_WIDTH'(f));
     end
   end
 
   // grant fit
   logic [SEG_LEN_WIDTH-1:0] grant_len;
   logic grant_tunnel;
+  logic grant_request;
   logic [OFFSET_WIDTH-1:0] base_fill;
   logic [1:0] base_pieces;
   logic [FILL_WIDTH-1:0] data_start;
@@ -143,6 +157,7 @@ module bl_flit_tx_plan #(
 
   assign grant_len = i_grant_len;
   assign grant_tunnel = (i_grant_channel == CH_TUNNEL_REQ) || (i_grant_channel == CH_TUNNEL_RSP);
+  assign grant_request = i_grant_channel == CH_TUNNEL_REQ;
   assign base_fill = open_r ? fill_r : '0;
   assign base_pieces = open_r ? open_pieces_r : '0;
   assign data_start = FILL_WIDTH'(base_fill) + FILL_WIDTH'(SEG_HDR_BYTES);
@@ -236,15 +251,17 @@ module bl_flit_tx_plan #(
     open_pieces_nxt = open_pieces_r;
     tunnel_nxt = tunnel_r;
     tx_ptr_nxt = tx_ptr_r;
+    request_nxt = request_r;
 
     // returned words
     for (int f = 0; f < FLITS; f++) begin
       pend_nxt[f] = pend_r[f] - PEND_WIDTH'(i_ret_words[f]);
     end
 
-    if (i_tx_start) begin
+    if (i_tx_start || skip) begin
       used_nxt[tx_ptr_r] = 1'b0;
       closed_nxt[tx_ptr_r] = 1'b0;
+      request_nxt[tx_ptr_r] = 1'b0;
       tx_ptr_nxt = buf_after(tx_ptr_r);
     end
 
@@ -278,10 +295,11 @@ module bl_flit_tx_plan #(
           open_nxt = 1'b0;
           cur_nxt = buf_after(next_buf);
         end
-      end else if (data_end > FILL_WIDTH'(SEG_HDR_LAST_OFFSET) || !more_ok) begin
+      end else if (data_end > FILL_WIDTH'(SEG_HDR_LAST_OFFSET) || !more_ok || grant_request) begin
         closed_nxt[cur_r] = 1'b1;
         pieces_nxt[cur_r] = new_pieces;
         end_nxt[cur_r] = data_end[OFFSET_WIDTH-1:0];
+        request_nxt[cur_r] = grant_request;
         open_nxt = 1'b0;
         cur_nxt = next_buf;
       end else begin
@@ -321,6 +339,7 @@ module bl_flit_tx_plan #(
       open_pieces_r <= '0;
       tunnel_r <= 1'b0;
       tx_ptr_r <= '0;
+      request_r <= '0;
       drain_r <= 1'b1;
       drain_count_r <= '0;
     end else begin
@@ -335,6 +354,7 @@ module bl_flit_tx_plan #(
       open_pieces_r <= open_pieces_nxt;
       tunnel_r <= tunnel_nxt;
       tx_ptr_r <= tx_ptr_nxt;
+      request_r <= request_nxt;
       drain_r <= drain_nxt;
       drain_count_r <= drain_count_nxt;
     end
@@ -342,12 +362,14 @@ module bl_flit_tx_plan #(
 
   // oldest flit to the transmitter
   assign o_tx_buf = tx_ptr_r;
-  assign o_tx_ready = used_r[tx_ptr_r] && closed_r[tx_ptr_r] && (pend_r[tx_ptr_r] == '0);
+  assign o_tx_ready = used_r[tx_ptr_r] && closed_r[tx_ptr_r] && (pend_r[tx_ptr_r] == '0) && !skip;
   assign o_tx_pieces = pieces_r[tx_ptr_r];
   assign o_tx_end = end_r[tx_ptr_r];
   assign o_tx_pad = end_r[tx_ptr_r] <= OFFSET_WIDTH'(SEG_HDR_LAST_OFFSET);
   assign o_drain = drain_r;
   assign o_idle = (used_r == '0) && !drain_r;
+  assign o_req_sent = i_tx_start && request_r[tx_ptr_r];
+  assign o_req_dropped = skip;
 
 `ifndef SYNTHESIS
   logic [FLITS-1:0] pend_over;
@@ -382,6 +404,9 @@ module bl_flit_tx_plan #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       i_grant_valid |-> i_grant_len <= SEG_LEN_WIDTH'(SEG_MAX_BYTES));
   for (genvar f = 0; f < FLITS; f++) begin : g_buf_check
+    request_alone :
+    assert property (@(posedge i_clk) disable iff (!i_rst_n)
+        request_r[f] |-> used_r[f] && closed_r[f] && pieces_r[f] == 2'd1 && pend_r[f] == '0);
     returns_only_pending :
     assert property (@(posedge i_clk) disable iff (!i_rst_n || drain_r)
         i_ret_words[f] != '0 |-> used_r[f] && 32'(i_ret_words[f]) <= 32'(pend_r[f]));

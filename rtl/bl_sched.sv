@@ -15,6 +15,7 @@ module bl_sched #(
   input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_req_len,
   input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_req_data,
   output logic                                o_tun_req_pop,
+  input  logic                                i_tun_req_credited,
   input  logic                                i_tun_rsp_valid,
   input  logic [   bl_pkg::SEG_LEN_WIDTH-1:0] i_tun_rsp_len,
   input  logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_tun_rsp_data,
@@ -123,6 +124,7 @@ module bl_sched #(
   logic tunnel_open;
   logic tun_req_go;
   logic tun_rsp_go;
+  logic tun_req_spend;
   logic prefer_req_r;
   pick_e pick_choice;
   pick_e pick_kind;
@@ -227,7 +229,7 @@ module bl_sched #(
     .i_peer_credit (i_peer_credit),
     .i_peer_limits (i_peer_limits),
     .i_pool_pick   (use_pool),
-    .i_tun_req_pick(o_tun_req_pop),
+    .i_tun_req_pick(tun_req_spend),
     .i_tun_rsp_pick(o_tun_rsp_pop),
     .o_pool_ok     (pool_ok),
     .o_tun_req_ok  (tun_req_ok),
@@ -272,7 +274,7 @@ module bl_sched #(
   // tunnel segments, one held in the output stage at a time
   assign tunnel_held = (valid0_r && entry0_r.channel[4]) || (valid1_r && entry1_r.channel[4]);
   assign tunnel_open = TUNNEL_EN && i_grant_tunnel_ok && !tunnel_held;
-  assign tun_req_go = tunnel_open && i_tun_req_valid && tun_req_ok;
+  assign tun_req_go = tunnel_open && i_tun_req_valid && (tun_req_ok || i_tun_req_credited);
   assign tun_rsp_go = tunnel_open && i_tun_rsp_valid && tun_rsp_ok;
 
   // the stage must be free for a waiting rate write or scan step
@@ -339,6 +341,9 @@ module bl_sched #(
   assign o_desc_pop = chosen_onehot;
   assign o_tun_req_pop = pick_kind == PICK_TUNNEL_REQ;
   assign o_tun_rsp_pop = pick_kind == PICK_TUNNEL_RSP;
+
+  // a request dropped by the transmitter left its credit to the next one
+  assign tun_req_spend = o_tun_req_pop && !i_tun_req_credited;
 
   always_comb begin
     pick_entry = '0;
@@ -574,7 +579,7 @@ module bl_sched #(
       if (credited_pick && !use_pool) begin
         check_reserved_r[chosen_index] <= check_reserved_r[chosen_index] + 1'b1;
       end
-      check_req_r <= check_req_r + CHECK_WIDTH'(o_tun_req_pop);
+      check_req_r <= check_req_r + CHECK_WIDTH'(tun_req_spend);
       check_rsp_r <= check_rsp_r + CHECK_WIDTH'(o_tun_rsp_pop);
     end
   end
@@ -606,7 +611,7 @@ module bl_sched #(
   )'(i_peer_limits.pool));
   a_req_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_tun_req_pop |-> check_used_req < CHECK_WIDTH'(i_peer_limits.tunnel_req_depth));
+    tun_req_spend |-> check_used_req < CHECK_WIDTH'(i_peer_limits.tunnel_req_depth));
   a_rsp_credit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_tun_rsp_pop |-> check_used_rsp < CHECK_WIDTH'(i_peer_limits.tunnel_rsp_depth));

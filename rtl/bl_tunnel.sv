@@ -62,6 +62,10 @@ module bl_tunnel #(
     output logic                  [   bl_pkg::SEG_LEN_WIDTH-1:0] o_tun_req_len,
     output logic                  [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_tun_req_data,
     input  logic                                                 i_tun_req_pop,
+    output logic                                                 o_tun_req_credited,
+    input  logic                                                 i_tun_req_sent,
+    input  logic                                                 i_tun_req_dropped,
+    output logic                                                 o_tun_req_stale,
     output logic                                                 o_tun_rsp_valid,
     output logic                  [   bl_pkg::SEG_LEN_WIDTH-1:0] o_tun_rsp_len,
     output logic                  [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_tun_rsp_data,
@@ -207,6 +211,10 @@ module bl_tunnel #(
         .o_req_len       (o_tun_req_len),
         .o_req_data      (o_tun_req_data),
         .i_req_pop       (i_tun_req_pop),
+        .o_req_credited  (o_tun_req_credited),
+        .i_req_sent      (i_tun_req_sent),
+        .i_req_dropped   (i_tun_req_dropped),
+        .o_req_stale     (o_tun_req_stale),
         .i_rsp_valid     (rsp_in),
         .i_rsp_data      (i_tun_seg_data),
         .o_credit_rsp    (o_credit_rsp),
@@ -305,6 +313,8 @@ module bl_tunnel #(
     assign o_tun_req_valid = 1'b0;
     assign o_tun_req_len = '0;
     assign o_tun_req_data = '0;
+    assign o_tun_req_credited = 1'b0;
+    assign o_tun_req_stale = 1'b0;
     assign o_tun_rsp_valid = 1'b0;
     assign o_tun_rsp_len = '0;
     assign o_tun_rsp_data = '0;
@@ -318,7 +328,8 @@ module bl_tunnel #(
     assign unused_tunnel = ^{i_s_axil_awaddr, i_s_axil_awprot, i_s_axil_wdata, i_s_axil_wstrb,
                              i_s_axil_araddr, i_s_axil_arprot, i_m_axil_awready, i_m_axil_wready,
                              i_m_axil_bvalid, i_m_axil_bresp, i_m_axil_arready, i_m_axil_rvalid,
-                             i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop, i_tun_rsp_pop,
+                             i_m_axil_rdata, i_m_axil_rresp, i_tun_req_pop, i_tun_req_sent,
+                             i_tun_req_dropped, i_tun_rsp_pop,
                              i_tun_seg_valid, i_tun_seg_hdr, i_tun_seg_data, i_link_active,
                              i_flush};
 

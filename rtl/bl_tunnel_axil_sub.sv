@@ -32,6 +32,10 @@ module bl_tunnel_axil_sub #(
     output logic [   bl_pkg::SEG_LEN_WIDTH-1:0] o_req_len,
     output logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_req_data,
     input  logic                                i_req_pop,
+    output logic                                o_req_credited,
+    input  logic                                i_req_sent,
+    input  logic                                i_req_dropped,
+    output logic                                o_req_stale,
 
     input logic                                i_rsp_valid,
     input logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_rsp_data,
@@ -137,6 +141,11 @@ module bl_tunnel_axil_sub #(
   credit_count_t credit_r;
   logic timeout_r;
   logic stale_r;
+
+  // requests handed to the transmitter
+  logic [POINTER_WIDTH-1:0] unsent_r;
+  logic [POINTER_WIDTH-1:0] held_credit_r;
+  logic credited_pop;
 
   assign head_index = head_r[INDEX_WIDTH-1:0];
   assign match_index = match_r[INDEX_WIDTH-1:0];
@@ -374,10 +383,8 @@ module bl_tunnel_axil_sub #(
       && rsp_tag == match_r && rsp_write == match_write;
   assign rsp_stale = i_rsp_valid && !rsp_hit;
 
-  // a request popped in its last cycle counts as sent and expires one cycle later
   assign overdue = clock_r - match_deadline;
-  assign expire = outstanding && !overdue[CLOCK_WIDTH-1] && !rsp_hit && !flush_all
-      && !(!pending && pop);
+  assign expire = outstanding && !overdue[CLOCK_WIDTH-1] && !rsp_hit && !flush_all;
   assign withdraw = expire && !pending;
 
   always_comb begin
@@ -451,6 +458,27 @@ module bl_tunnel_axil_sub #(
   assign o_stale = stale_r;
   assign o_busy = send_low != tail_low || write_held_r || ar_held_r;
 
+  // Popped requests wait in the transmitter until their DATA flit is sent.
+  // They leave it in pop order, so the oldest of them belongs to an access
+  // that has ended when more are waiting than popped accesses are
+  // outstanding, and the transmitter then drops it. Its request credit is
+  // spent again by the next pop.
+  assign credited_pop = pop && held_credit_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      unsent_r      <= '0;
+      held_credit_r <= '0;
+    end else begin
+      unsent_r <= unsent_r + POINTER_WIDTH'(pop) - POINTER_WIDTH'(i_req_sent)
+          - POINTER_WIDTH'(i_req_dropped);
+      held_credit_r <= held_credit_r + POINTER_WIDTH'(i_req_dropped) - POINTER_WIDTH'(credited_pop);
+    end
+  end
+
+  assign o_req_stale = unsent_r > send_low - match_low;
+  assign o_req_credited = held_credit_r != '0;
+
   logic unused_rsp;
   assign unused_rsp = ^i_rsp_data[TUNNEL_SEG_WIDTH-1:RSP_DATA_LSB+DATA_WIDTH];
 
@@ -504,6 +532,24 @@ module bl_tunnel_axil_sub #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     o_s_axil_awready |-> o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid)
   else $error("bl_tunnel_axil_sub: write address taken without its data");
+
+  a_unsent_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_req_sent || i_req_dropped) |-> unsent_r != '0 && !(i_req_sent && i_req_dropped))
+  else $error("bl_tunnel_axil_sub: request sent or dropped while none is popped");
+
+  a_sent_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_req_sent |-> !o_req_stale)
+  else $error("bl_tunnel_axil_sub: request of an ended access sent");
+
+  a_dropped_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_req_dropped |-> o_req_stale)
+  else $error("bl_tunnel_axil_sub: request of an outstanding access dropped");
+
+  a_unsent_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    unsent_r <= POINTER_WIDTH'(OUTSTANDING) && held_credit_r <= POINTER_WIDTH'(OUTSTANDING))
+  else $error("bl_tunnel_axil_sub: more requests in the transmitter than credits allow");
 
 `endif
 
