@@ -484,7 +484,7 @@ Accesses on the AXI4-Lite subordinate port are carried to the far die as
 request segments (channel 16) and issued there, in the same order, on its
 AXI4-Lite manager port. The far side returns one response segment (channel 17)
 per request, in request order, and the local side completes the accesses on B
-and R in the order their addresses were accepted.
+and R in the order they were accepted.
 
 Up to four accesses are outstanding. An access is outstanding from its
 acceptance until its response is raised on B or R. ``o_s_axil_awready`` and
@@ -493,13 +493,14 @@ acceptance until its response is raised on B or R. ``o_s_axil_awready`` and
 accepted with its address and data in one cycle. ``o_s_axil_arready`` does not
 depend on the write channels. A read is therefore never held behind a write
 address whose data has not arrived, and a manager may hold the data of a
-write until a read issued after its address has returned. All three are low when four accesses are
-outstanding. ``o_s_axil_arready`` is also low while an accepted read waits to
-be queued, and ``o_s_axil_awready`` and ``o_s_axil_wready`` while an accepted
-write waits. When only one more access can be accepted and
-``i_s_axil_arvalid`` is high, the read takes it and the write waits. Accesses
-are queued, sent and completed in the order of acceptance, and a read and a
-write accepted in the same cycle are queued with the write first.
+write until a read issued after its address has returned. All three are low
+when four accesses are outstanding. ``o_s_axil_arready`` is also low while an
+accepted read waits to be queued, and ``o_s_axil_awready`` and
+``o_s_axil_wready`` while an accepted write waits. When only one more access
+can be accepted and ``i_s_axil_arvalid`` is high, the read takes it and the
+write waits. Accesses are queued, sent and completed in the order of
+acceptance, and a read and a write accepted in the same cycle are queued with
+the write first.
 
 Every access carries an 8-bit tag, taken from a counter that advances by one
 for every queued access and is reset only by ``i_rst_n``. A response segment

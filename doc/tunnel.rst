@@ -75,8 +75,8 @@ A popped request is not yet sent. It waits in the output stage of
 starts, which can be long after the pop when the link leaves ACTIVE. The
 planner gives a request a flit of its own, and reports each request flit it
 starts (``i_tun_req_sent``). Popped requests reach the flit start in pop
-order, so a 3-bit count of the unsent ones is enough to know which they are:
-the newest of the popped entries. When that count exceeds the number of
+order, so the unsent ones are always the newest popped ones and a 3-bit count
+of them is enough. When that count exceeds the number of
 popped accesses still outstanding, the oldest unsent request belongs to an
 access that has ended, and ``o_tun_req_stale`` is raised. The planner then
 frees that flit in turn instead of sending it (``i_tun_req_dropped``).
