@@ -484,17 +484,23 @@ Accesses on the AXI4-Lite subordinate port are carried to the far die as
 request segments (channel 16) and issued there, in the same order, on its
 AXI4-Lite manager port. The far side returns one response segment (channel 17)
 per request, in request order, and the local side completes the accesses on B
-and R in the order their addresses were accepted.
+and R in the order they were accepted.
 
-Up to four accesses are outstanding. An access is outstanding from the
-acceptance of its address until its response is raised on B or R.
-``o_s_axil_awready`` is low while a write address waits for its data or when
-four accesses are outstanding, and ``o_s_axil_arready`` is low while a read
-address waits to be queued or when four are outstanding. When only one more access can be accepted and a write
-address is taken, ``o_s_axil_arready`` is low in that cycle. ``o_s_axil_wready`` is low while a data beat waits for its address. A
-write is queued once both its address and its data have arrived, and a read
-accepted after a write address (or in the same cycle) is queued behind that
-write.
+Up to four accesses are outstanding. An access is outstanding from its
+acceptance until its response is raised on B or R. ``o_s_axil_awready`` and
+``o_s_axil_wready`` are raised together, and only in a cycle in which
+``i_s_axil_awvalid`` and ``i_s_axil_wvalid`` are both high, so a write is
+accepted with its address and data in one cycle. ``o_s_axil_arready`` does not
+depend on the write channels. A read is therefore never held behind a write
+address whose data has not arrived, and a manager may hold the data of a
+write until a read issued after its address has returned. All three are low
+when four accesses are outstanding. ``o_s_axil_arready`` is also low while an
+accepted read waits to be queued, and ``o_s_axil_awready`` and
+``o_s_axil_wready`` while an accepted write waits. When only one more access
+can be accepted and ``i_s_axil_arvalid`` is high, the read takes it and the
+write waits. Accesses are queued, sent and completed in the order of
+acceptance, and a read and a write accepted in the same cycle are queued with
+the write first.
 
 Every access carries an 8-bit tag, taken from a counter that advances by one
 for every queued access and is reset only by ``i_rst_n``. A response segment
@@ -502,22 +508,30 @@ is compared with the oldest access that was sent and has not ended. It
 completes that access when both its tag and its write bit match. Any other
 response segment is stale. It is dropped and counted (``CNT_TUNNEL_STALE``).
 
+A request is sent when the DATA flit that carries it first starts on
+``o_phy_tx_data``. Replays of that flit do not count. A DATA flit that carries
+a request segment carries no other segment.
+
 Each access has a timer, loaded with ``TUNNEL_TIMEOUT`` (default 4096) when
 the access is queued. An access that has no response when its timer reaches
 zero ends with SLVERR, and a read that ends this way returns zero. It is
 counted (``CNT_TUNNEL_TIMEOUT``) and sets IRQ_STATUS bit 7. A request that
-had not yet been sent is withdrawn and never reaches the far die. Because
-accesses end in order, an access whose timer expires while an older one is
-still waiting ends right after the older one. With an unchanged
-``TUNNEL_TIMEOUT`` this never happens. A value of zero ends every access one
-cycle after it is queued. A late response to an access that timed out is
-stale. A response that arrives in the cycle its access expires completes the
-access normally. A request that is sent in the cycle its timer expires counts
-as sent, so it ends with SLVERR in the next cycle and its response is stale.
+had not yet been sent is withdrawn and never reaches the far die, also when
+the transmitter had already taken it. The request credit it held is spent by
+the next request. Because accesses end in order, an access whose timer
+expires while an older one is still waiting ends right after the older one.
+With an unchanged ``TUNNEL_TIMEOUT`` this never happens. A value of zero ends
+every access one cycle after it is queued. A late response to an access that
+timed out is stale. A response that arrives in the cycle its access expires
+completes the access normally. A request whose DATA flit starts in the cycle
+its timer expires counts as sent, so its access still ends with SLVERR and
+its response is stale.
 
 While the link is not ACTIVE, queued accesses wait and their timers run. An
 access that is outstanding across a retrain completes normally if its response
-arrives before its timer expires.
+arrives before its timer expires. A request that was not sent before the link
+left ACTIVE waits, and is sent after the link is ACTIVE again only if its
+access has not ended.
 
 When the peer is lost (a peer reset or a link restart) every outstanding
 access that was queued before that cycle ends with SLVERR, without counting a
@@ -861,12 +875,20 @@ When requests meet
      - their order on the wire and at egress is free. Within a channel order
        is kept.
    * - tunnel access and a link retrain
-     - the access completes normally if the link returns within the timeout
+     - the access completes normally if the link returns within the timeout.
+       Otherwise it ends with SLVERR, and its request is never sent unless
+       it was sent before the link left ACTIVE.
    * - AW and W of one write on the subordinate port
-     - accepted independently, in any order. The write is sent once both
-       have arrived.
-   * - AR and AW in the same cycle
+     - accepted together in one cycle, once both are valid
+   * - AW valid without W, and AR, on the subordinate port
+     - the read is accepted and completes, and the write waits for its data
+   * - AR and a write accepted in the same cycle
      - the write is queued first
+   * - AR and a write, with room for one more access
+     - the read is accepted and the write waits
+   * - a request's DATA flit and the expiry of its timer in the same cycle
+     - the request counts as sent, the access ends with SLVERR and its
+       response is stale
 
 Performance
 -----------

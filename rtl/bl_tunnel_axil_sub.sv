@@ -32,6 +32,10 @@ module bl_tunnel_axil_sub #(
     output logic [   bl_pkg::SEG_LEN_WIDTH-1:0] o_req_len,
     output logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] o_req_data,
     input  logic                                i_req_pop,
+    output logic                                o_req_credited,
+    input  logic                                i_req_sent,
+    input  logic                                i_req_dropped,
+    output logic                                o_req_stale,
 
     input logic                                i_rsp_valid,
     input logic [bl_pkg::TUNNEL_SEG_WIDTH-1:0] i_rsp_data,
@@ -71,11 +75,10 @@ module bl_tunnel_axil_sub #(
   localparam int unsigned RSP_WRITE_BIT = 10;
   localparam int unsigned RSP_DATA_LSB = 16;
 
-  // address and data holding registers
-  logic aw_held_r;
+  // write and read holding registers
+  logic write_held_r;
   logic [ADDR_WIDTH-1:0] aw_addr_r;
   logic [2:0] aw_prot_r;
-  logic w_held_r;
   logic [DATA_WIDTH-1:0] w_data_r;
   logic [STRB_WIDTH-1:0] w_strb_r;
   logic ar_held_r;
@@ -116,8 +119,7 @@ module bl_tunnel_axil_sub #(
   logic table_full;
   logic [POINTER_WIDTH-1:0] reserved;
   logic [POINTER_WIDTH-1:0] free;
-  logic aw_take;
-  logic w_take;
+  logic write_take;
   logic ar_take;
   logic enq_write;
   logic enq_read;
@@ -140,69 +142,65 @@ module bl_tunnel_axil_sub #(
   logic timeout_r;
   logic stale_r;
 
+  // requests handed to the transmitter
+  logic [POINTER_WIDTH-1:0] unsent_r;
+  logic [POINTER_WIDTH-1:0] held_credit_r;
+  logic credited_pop;
+
   assign head_index = head_r[INDEX_WIDTH-1:0];
   assign match_index = match_r[INDEX_WIDTH-1:0];
   assign send_index = send_r[INDEX_WIDTH-1:0];
   assign tail_index = tail_r[INDEX_WIDTH-1:0];
 
-  // acceptance, a table entry is reserved when the address arrives
+  // acceptance, a table entry is reserved when the access is taken
   assign match_low = match_r[POINTER_WIDTH-1:0];
   assign send_low = send_r[POINTER_WIDTH-1:0];
   assign tail_low = tail_r[POINTER_WIDTH-1:0];
   assign used = tail_low - head_r;
   assign table_full = used == POINTER_WIDTH'(OUTSTANDING);
-  assign reserved = used + POINTER_WIDTH'(aw_held_r) + POINTER_WIDTH'(ar_held_r);
+  assign reserved = used + POINTER_WIDTH'(write_held_r) + POINTER_WIDTH'(ar_held_r);
   assign free = POINTER_WIDTH'(OUTSTANDING) - reserved;
 
-  assign o_s_axil_awready = i_rst_n && !aw_held_r && free != '0;
-  assign o_s_axil_wready = i_rst_n && !w_held_r;
-  // a write address taken in the same cycle gets the last free entry
-  assign o_s_axil_arready = i_rst_n && !ar_held_r && free > POINTER_WIDTH'(aw_take);
+  // A write is taken only with its address and data together, so no read
+  // waits on W. A read taken in the same cycle gets the last free entry.
+  assign o_s_axil_arready = i_rst_n && !ar_held_r && free != '0;
+  assign o_s_axil_awready = i_rst_n && i_s_axil_awvalid && i_s_axil_wvalid && !write_held_r
+      && free > POINTER_WIDTH'(ar_take);
+  assign o_s_axil_wready = o_s_axil_awready;
 
-  assign aw_take = i_s_axil_awvalid && o_s_axil_awready;
-  assign w_take = i_s_axil_wvalid && o_s_axil_wready;
+  assign write_take = o_s_axil_awready;
   assign ar_take = i_s_axil_arvalid && o_s_axil_arready;
 
   // An older read goes ahead of a write. Nothing is queued in a cycle that
   // completes an access, so the table takes one result word per cycle.
   assign enq_read = ar_held_r && !ar_behind_r && !rsp_hit;
-  assign enq_write = aw_held_r && w_held_r && !(ar_held_r && !ar_behind_r) && !rsp_hit;
+  assign enq_write = write_held_r && !(ar_held_r && !ar_behind_r) && !rsp_hit;
   assign enq = enq_read || enq_write;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      aw_held_r   <= 1'b0;
-      w_held_r    <= 1'b0;
-      ar_held_r   <= 1'b0;
-      ar_behind_r <= 1'b0;
+      write_held_r <= 1'b0;
+      ar_held_r    <= 1'b0;
+      ar_behind_r  <= 1'b0;
     end else begin
-      aw_held_r <= aw_take || (aw_held_r && !enq_write);
-      w_held_r  <= w_take || (w_held_r && !enq_write);
-      ar_held_r <= ar_take || (ar_held_r && !enq_read);
+      write_held_r <= write_take || (write_held_r && !enq_write);
+      ar_held_r    <= ar_take || (ar_held_r && !enq_read);
       if (ar_take) begin
-        ar_behind_r <= (aw_held_r && !enq_write) || aw_take;
+        ar_behind_r <= (write_held_r && !enq_write) || write_take;
       end else if (enq_write) begin
         ar_behind_r <= 1'b0;
       end
     end
   end
 
-  logic aw_gclk;
-  logic w_gclk;
+  logic write_gclk;
   logic ar_gclk;
 
-  bl_clock_gate u_aw_gate (
+  bl_clock_gate u_write_gate (
       .i_clk    (i_clk),
-      .i_en     (aw_take),
+      .i_en     (write_take),
       .i_test_en(1'b0),
-      .o_gclk   (aw_gclk)
-  );
-
-  bl_clock_gate u_w_gate (
-      .i_clk    (i_clk),
-      .i_en     (w_take),
-      .i_test_en(1'b0),
-      .o_gclk   (w_gclk)
+      .o_gclk   (write_gclk)
   );
 
   bl_clock_gate u_ar_gate (
@@ -212,14 +210,11 @@ module bl_tunnel_axil_sub #(
       .o_gclk   (ar_gclk)
   );
 
-  always_ff @(posedge aw_gclk) begin
+  always_ff @(posedge write_gclk) begin
     aw_addr_r <= i_s_axil_awaddr;
     aw_prot_r <= i_s_axil_awprot;
-  end
-
-  always_ff @(posedge w_gclk) begin
-    w_data_r <= i_s_axil_wdata;
-    w_strb_r <= i_s_axil_wstrb;
+    w_data_r  <= i_s_axil_wdata;
+    w_strb_r  <= i_s_axil_wstrb;
   end
 
   always_ff @(posedge ar_gclk) begin
@@ -388,10 +383,8 @@ module bl_tunnel_axil_sub #(
       && rsp_tag == match_r && rsp_write == match_write;
   assign rsp_stale = i_rsp_valid && !rsp_hit;
 
-  // a request popped in its last cycle counts as sent and expires one cycle later
   assign overdue = clock_r - match_deadline;
-  assign expire = outstanding && !overdue[CLOCK_WIDTH-1] && !rsp_hit && !flush_all
-      && !(!pending && pop);
+  assign expire = outstanding && !overdue[CLOCK_WIDTH-1] && !rsp_hit && !flush_all;
   assign withdraw = expire && !pending;
 
   always_comb begin
@@ -463,7 +456,28 @@ module bl_tunnel_axil_sub #(
   assign o_credit_rsp = credit_r;
   assign o_timeout = timeout_r;
   assign o_stale = stale_r;
-  assign o_busy = send_low != tail_low || aw_held_r || w_held_r || ar_held_r;
+  assign o_busy = send_low != tail_low || write_held_r || ar_held_r;
+
+  // Popped requests wait in the transmitter until their DATA flit is sent.
+  // They leave it in pop order, so the oldest of them belongs to an access
+  // that has ended when more are waiting than popped accesses are
+  // outstanding, and the transmitter then drops it. Its request credit is
+  // spent again by the next pop.
+  assign credited_pop = pop && held_credit_r != '0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      unsent_r      <= '0;
+      held_credit_r <= '0;
+    end else begin
+      unsent_r <= unsent_r + POINTER_WIDTH'(pop) - POINTER_WIDTH'(i_req_sent)
+          - POINTER_WIDTH'(i_req_dropped);
+      held_credit_r <= held_credit_r + POINTER_WIDTH'(i_req_dropped) - POINTER_WIDTH'(credited_pop);
+    end
+  end
+
+  assign o_req_stale = unsent_r > send_low - match_low;
+  assign o_req_credited = held_credit_r != '0;
 
   logic unused_rsp;
   assign unused_rsp = ^i_rsp_data[TUNNEL_SEG_WIDTH-1:RSP_DATA_LSB+DATA_WIDTH];
@@ -513,6 +527,29 @@ module bl_tunnel_axil_sub #(
   a_enq_room :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> !table_full)
   else $error("bl_tunnel_axil_sub: access queued into a full table");
+
+  a_write_together :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    o_s_axil_awready |-> o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid)
+  else $error("bl_tunnel_axil_sub: write address taken without its data");
+
+  a_unsent_known :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    (i_req_sent || i_req_dropped) |-> unsent_r != '0 && !(i_req_sent && i_req_dropped))
+  else $error("bl_tunnel_axil_sub: request sent or dropped while none is popped");
+
+  a_sent_live :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_req_sent |-> !o_req_stale)
+  else $error("bl_tunnel_axil_sub: request of an ended access sent");
+
+  a_dropped_stale :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush) i_req_dropped |-> o_req_stale)
+  else $error("bl_tunnel_axil_sub: request of an outstanding access dropped");
+
+  a_unsent_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    unsent_r <= POINTER_WIDTH'(OUTSTANDING) && held_credit_r <= POINTER_WIDTH'(OUTSTANDING))
+  else $error("bl_tunnel_axil_sub: more requests in the transmitter than credits allow");
 
 `endif
 
