@@ -27,7 +27,9 @@ Testbench
    * - ``dv/tb/bl_axis_source.sv``, ``dv/tb/bl_axis_sink.sv``
      - one per stream port, with random gaps and random backpressure
    * - ``dv/tb/bl_apb_master.sv``
-     - APB4 manager, one access at a time
+     - APB4 manager, one access at a time. With ``read_pwdata_noise`` set,
+       PWDATA of a read takes a new value in its first access cycle and in
+       every wait state.
    * - ``dv/tb/bl_axil_manager.sv``, ``dv/tb/bl_axil_subordinate.sv``
      - AXI4-Lite manager on the subordinate port and a subordinate model on
        the manager port. The manager runs one access at a time from a task,
@@ -36,7 +38,11 @@ Testbench
        subordinate serves one read and one write at a time with random ready
        and response delay (none by default), can hold the next read for a
        set number of cycles, logs every access it serves and answers a read
-       of address ``a`` with ``a ^ 0x5A5A0000``.
+       of address ``a`` with ``a ^ 0x5A5A0000``. In hold-W mode
+       (``hold_w_run``) the manager raises write address ``k`` at cycle
+       ``4k``, or once the previous one was taken, and a read address two
+       cycles later, and raises the write's WVALID only after the R
+       handshake of that read.
 
 Every run starts from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on. Every random choice comes
@@ -86,6 +92,12 @@ die ``L`` edges later. ``L`` is 8 in each direction and is set by
      - ``init_clear[direction]`` clears those bits of INIT payload byte 0 and
        recomputes the CRC. A flit whose CRC was already wrong is passed
        unchanged.
+   * - seen INIT loss
+     - with ``corrupt_seen_init[direction]`` set, every INIT flit with the
+       seen flag set gets a flipped CRC bit. The INIT kind and flag
+       positions are looked up in one group of functions of the model
+       (``is_init``, ``init_flags``, ``init_seen``, ``init_fresh``), which
+       the tests also use.
    * - kind rewrite
      - the next ``kind_rewrites[direction]`` flits of kind
        ``kind_from[direction]`` get kind ``kind_to[direction]``, with the CRC
@@ -637,6 +649,69 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        so the fresh INIT with seen clear is not a peer reset), every packet
        exact, no replay or segment drop
      - INIT crossing a reset during bring-up
+   * - ``tunnel_hold_w_one``, ``tunnel_hold_w_four``
+     - ``TUNNEL_TIMEOUT`` 200 on A, far model answering at once. A's manager
+       in hold-W mode with one pair, and with four pairs (so the port takes
+       as many write addresses without data as it will, each followed by a
+       read)
+     - every access ends. Each read OKAY with the far model's data, or
+       SLVERR with zero 200 to 264 cycles after it was taken. Each write OKAY
+       or SLVERR in the same window after its data arrived. B's manager port
+       issues each OKAY access once, with its write data, and read ``k``
+       before write ``k``. A watchdog fails the test when no B or R arrives
+       for 1,000 cycles
+     - AXI4-Lite write data held until a later read returns
+   * - ``reset_one_cycle``
+     - traffic on every port each way for 2,000 cycles, then A's
+       ``i_rst_n`` low for exactly one cycle, the link restored and 2,000
+       more cycles of traffic, then the same for B. A second run resets B
+       first (``+first_reset_die=1``)
+     - no assertion fires, the loss rule of a reset, a packet sent after
+       each return arrives on every channel each way, the other die counts
+       one peer reset and the reset die none, credits balanced
+     - one-cycle reset under traffic
+   * - ``close_beat_tuser``
+     - a packet with TUSER 9 on channel 11 from A, its first 56 bytes sent
+       and no TLAST yet. B's egress port 11 stalls after 24 bytes, holding a
+       beat. A writes ``LINK_CTRL.RESTART`` and then ends the packet at its
+       ingress. Once the link is ACTIVE a 100-byte packet with TUSER 3 is
+       sent on channel 11, and port 11 is released 40 cycles after its first
+       segment left A's wire plus the line delay
+     - the cut packet arrives as a prefix closed by a TKEEP-zero TLAST beat
+       with TUSER 9, the new packet exact
+     - close beat of a cut packet
+   * - ``apb_read_pwdata``
+     - ``RATE[3]`` written with 1,234 on A and 777 on B, then read on both
+       with PWDATA changing in every wait state
+     - no assertion fires, the reads return the written values, at least one
+       wait state on each die
+     - PWDATA in read wait states
+   * - ``tunnel_withdraw``
+     - ``TUNNEL_TIMEOUT`` 409 on A, traffic on every port each way, far model
+       answering within 20 cycles. A write and, one cycle later, a read from
+       A. The raw transmit wire of A is searched for each request by its
+       segment header, flags and address. Once the flit carrying the write's
+       request has left, the PHY model holds ``train_done`` low for 860
+       cycles
+     - the read's request is not on the wire before the fall, and the read
+       ends with SLVERR and zero 409 to 473 cycles after it was issued. For
+       1,500 cycles after the link returns the read's request (by address
+       or by the tag after the write's) never appears on A's wire, and B's
+       manager port issues no read. A later read and write end OKAY,
+       ``CNT_TUNNEL_TIMEOUT`` reads 2 on A
+     - request withdrawn at its timeout across a retrain
+   * - ``init_stale_credit``
+     - every INIT with seen set from B is lost at bring-up, so A stays in
+       INIT sending fresh INITs with seen set while B is ACTIVE. B sends
+       packets of 1 to 16 bytes on every channel for 1,500 cycles, which A
+       delivers and frees. B is then reset for 4 cycles and no flit is lost
+       from then on. The test checks that A's first INIT with seen set after
+       the reset left A's wire before B's fresh INIT reached A. Then 3,000
+       cycles of traffic each way
+     - no assertion fires, both dies ACTIVE, the loss rule of a reset, a
+       packet sent after the link returned arrives on every channel each
+       way, no segment drop, credits balanced
+     - a restarted side meeting an INIT of the peer's previous epoch
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the

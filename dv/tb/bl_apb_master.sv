@@ -16,6 +16,10 @@ module bl_apb_master (
 
   bit busy;
 
+  // read data noise: PWDATA takes a new value in every wait state of a read
+  bit read_pwdata_noise;
+  int noise_wait_states;
+
   initial begin
     o_psel = 1'b0;
     o_penable = 1'b0;
@@ -31,6 +35,7 @@ module bl_apb_master (
   task automatic access(input bit write, input logic [11:0] address, input logic [31:0] wdata,
                         output logic [31:0] rdata, output bit slverr, output bit timed_out);
     int waited = 0;
+    bit ready;
     while (busy) @(posedge i_clk);
     busy = 1'b1;
     @(negedge i_clk);
@@ -43,13 +48,20 @@ module bl_apb_master (
     o_pprot = 3'b000;
     @(negedge i_clk);
     o_penable = 1'b1;
+    if (!write && read_pwdata_noise) o_pwdata = 32'h9E37_79B9;
     do begin
       @(posedge i_clk);
       waited++;
-    end while (!i_pready && waited < WAIT_LIMIT);
-    timed_out = !i_pready;
-    rdata = i_prdata;
-    slverr = i_pslverr;
+      ready = i_pready;
+      rdata = i_prdata;
+      slverr = i_pslverr;
+      if (!ready && !write && read_pwdata_noise && waited < WAIT_LIMIT) begin
+        noise_wait_states++;
+        @(negedge i_clk);
+        o_pwdata = {o_pwdata[30:0], ~o_pwdata[31]} ^ 32'h9E37_79B9;
+      end
+    end while (!ready && waited < WAIT_LIMIT);
+    timed_out = !ready;
     @(negedge i_clk);
     o_psel = 1'b0;
     o_penable = 1'b0;

@@ -191,4 +191,142 @@ module bl_axil_manager (
     end
   end
 
+  // hold-W mode: pair k is a write address raised at cycle 4k (or once the previous one is taken),
+  // a read address two cycles after it, and the write's data raised only after the R handshake of
+  // that read. Every completion goes to axil_results.
+  localparam int HOLD_PAIRS_MAX = 4;
+  bit hold_active;
+  int hold_count;
+  longint hold_start;
+  logic [31:0] hold_write_address [HOLD_PAIRS_MAX];
+  logic [31:0] hold_write_data [HOLD_PAIRS_MAX];
+  logic [31:0] hold_read_address [HOLD_PAIRS_MAX];
+  longint hold_aw_shown [HOLD_PAIRS_MAX];
+  longint hold_aw_cycle [HOLD_PAIRS_MAX];
+  longint hold_ar_cycle [HOLD_PAIRS_MAX];
+  longint hold_w_cycle [HOLD_PAIRS_MAX];
+  bit hold_r_done [HOLD_PAIRS_MAX];
+  int hold_aw_taken;
+  int hold_ar_taken;
+  int hold_w_taken;
+  int hold_r_taken;
+  int hold_b_taken;
+  int hold_without_data_max;
+  longint hold_progress_cycle;
+
+  task automatic hold_w_run(input int count, input logic [31:0] base);
+    hold_count = count > HOLD_PAIRS_MAX ? HOLD_PAIRS_MAX : count;
+    for (int k = 0; k < HOLD_PAIRS_MAX; k++) begin
+      hold_write_address[k] = base + 32'(16 * k);
+      hold_write_data[k] = 32'hC0DE_0000 | 32'(k) | (base << 8);
+      hold_read_address[k] = base + 32'(16 * k + 8);
+      hold_aw_shown[k] = -1;
+      hold_aw_cycle[k] = -1;
+      hold_ar_cycle[k] = -1;
+      hold_w_cycle[k] = -1;
+      hold_r_done[k] = 1'b0;
+    end
+    hold_aw_taken = 0;
+    hold_ar_taken = 0;
+    hold_w_taken = 0;
+    hold_r_taken = 0;
+    hold_b_taken = 0;
+    hold_without_data_max = 0;
+    @(posedge i_clk);
+    hold_start = cycle;
+    hold_progress_cycle = cycle;
+    hold_active = 1'b1;
+  endtask
+
+  always @(posedge i_clk) begin
+    if (hold_active) begin
+      if (!i_rst_n) begin
+        hold_active = 1'b0;
+        o_awvalid <= 1'b0;
+        o_wvalid <= 1'b0;
+        o_arvalid <= 1'b0;
+      end else begin
+        bit show_aw;
+        bit show_ar;
+        bit show_w;
+
+        // handshakes of the cycle that ends at this edge
+        if (o_awvalid && i_awready) begin
+          hold_aw_cycle[hold_aw_taken] = cycle;
+          hold_aw_taken++;
+        end
+        if (o_arvalid && i_arready) begin
+          hold_ar_cycle[hold_ar_taken] = cycle;
+          hold_ar_taken++;
+        end
+        if (o_wvalid && i_wready) begin
+          hold_w_cycle[hold_w_taken] = cycle;
+          hold_w_taken++;
+        end
+        if (i_rvalid && o_rready) begin
+          if (hold_r_taken >= hold_ar_taken) begin
+            error($sformatf("die %s AXI4-Lite subordinate port: R beat with no read outstanding",
+                            i_die == 0 ? "A" : "B"));
+          end else begin
+            axil_access_t access;
+            access.write = 1'b0;
+            access.address = hold_read_address[hold_r_taken];
+            access.data = i_rdata;
+            access.response = i_rresp;
+            access.address_cycle = hold_ar_cycle[hold_r_taken];
+            access.queued_cycle = hold_ar_cycle[hold_r_taken];
+            access.done_cycle = cycle;
+            axil_results[i_die].push_back(access);
+            hold_r_done[hold_r_taken] = 1'b1;
+            hold_r_taken++;
+            hold_progress_cycle = cycle;
+          end
+        end
+        if (i_bvalid && o_bready) begin
+          if (hold_b_taken >= hold_aw_taken || hold_b_taken >= hold_w_taken) begin
+            error($sformatf("die %s AXI4-Lite subordinate port: B beat before the write's address and data",
+                            i_die == 0 ? "A" : "B"));
+          end else begin
+            axil_access_t access;
+            access.write = 1'b1;
+            access.address = hold_write_address[hold_b_taken];
+            access.data = hold_write_data[hold_b_taken];
+            access.response = i_bresp;
+            access.address_cycle = hold_aw_cycle[hold_b_taken];
+            access.queued_cycle = hold_aw_cycle[hold_b_taken] > hold_w_cycle[hold_b_taken] ?
+                                  hold_aw_cycle[hold_b_taken] : hold_w_cycle[hold_b_taken];
+            access.done_cycle = cycle;
+            axil_results[i_die].push_back(access);
+            hold_b_taken++;
+            hold_progress_cycle = cycle;
+          end
+        end
+        if (hold_aw_taken - hold_w_taken > hold_without_data_max) hold_without_data_max = hold_aw_taken - hold_w_taken;
+
+        // what the next cycle shows
+        show_aw = hold_aw_taken < hold_count && cycle >= hold_start + 4 * hold_aw_taken;
+        if (show_aw && hold_aw_shown[hold_aw_taken] < 0) hold_aw_shown[hold_aw_taken] = cycle;
+        show_ar = hold_ar_taken < hold_count && hold_aw_shown[hold_ar_taken] >= 0 &&
+                  cycle >= hold_aw_shown[hold_ar_taken] + 2;
+        show_w = hold_w_taken < hold_count && hold_r_done[hold_w_taken];
+        o_awvalid <= show_aw;
+        o_awaddr <= hold_write_address[show_aw ? hold_aw_taken : 0];
+        o_awprot <= 3'b000;
+        o_arvalid <= show_ar;
+        o_araddr <= hold_read_address[show_ar ? hold_ar_taken : 0];
+        o_arprot <= 3'b000;
+        o_wvalid <= show_w;
+        o_wdata <= hold_write_data[show_w ? hold_w_taken : 0];
+        o_wstrb <= 4'hF;
+        o_rready <= 1'b1;
+        o_bready <= 1'b1;
+        if (hold_r_taken == hold_count && hold_b_taken == hold_count) begin
+          hold_active = 1'b0;
+          o_rready <= 1'b0;
+          o_bready <= 1'b0;
+        end
+      end
+    end
+  end
+
 endmodule

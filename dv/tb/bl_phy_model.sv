@@ -22,8 +22,41 @@ module bl_phy_model #(
   longint line_beat[2][MAX_LATENCY];
   longint beat_count[2];
 
+  // INIT flit fields as the interface specification places them (flit header kind in beat 0
+  // bits 2:0, INIT payload byte 0 in beat 0 byte 4). Every INIT lookup of the testbench goes
+  // through these functions.
+  localparam logic [2:0] KIND_INIT = 3'd4;
+  localparam int INIT_FLAGS_BYTE = 4;
+  localparam int INIT_FRESH_BIT = 0;
+  localparam int INIT_SEEN_BIT = 1;
+
+  function automatic bit is_init(logic [255:0] beat0);
+    return beat0[2:0] == KIND_INIT;
+  endfunction
+
+  function automatic logic [7:0] init_flags(logic [255:0] beat0);
+    return beat0[8*INIT_FLAGS_BYTE+:8];
+  endfunction
+
+  function automatic bit init_flag(logic [255:0] beat0, int flag);
+    logic [7:0] flags = init_flags(beat0);
+    return is_init(beat0) && flags[flag];
+  endfunction
+
+  function automatic bit init_fresh(logic [255:0] beat0);
+    return init_flag(beat0, INIT_FRESH_BIT);
+  endfunction
+
+  function automatic bit init_seen(logic [255:0] beat0);
+    return init_flag(beat0, INIT_SEEN_BIT);
+  endfunction
+
   // flags cleared in INIT payload byte 0 on the way through, with the CRC redone
   logic [7:0] init_clear[2];
+
+  // INIT flits with seen set get a flipped CRC bit, counted per direction
+  bit corrupt_seen_init[2];
+  int seen_init_corrupted[2];
 
   // the next kind_rewrites flits of kind_from get kind_to, with the CRC redone
   int kind_rewrites[2];
@@ -67,6 +100,7 @@ module bl_phy_model #(
       end
       phy_latency[d] = latency[d];
       init_clear[d] = 8'h00;
+      corrupt_seen_init[d] = 1'b0;
       kind_rewrites[d] = 0;
       for (int i = 0; i < MAX_LATENCY; i++) line[d][i] = '0;
     end
@@ -154,12 +188,12 @@ module bl_phy_model #(
         end
         beat_count[d]++;
       end
-      rewrite = i_tx_valid[d] && !beat0 && previous_data[d][2:0] == 3'd4 &&
-                (previous_data[d][39:32] & init_clear[d]) != 8'h00 &&
+      rewrite = i_tx_valid[d] && !beat0 && is_init(previous_data[d]) &&
+                (init_flags(previous_data[d]) & init_clear[d]) != 8'h00 &&
                 crc32({entry[223:0], previous_data[d]}, 60) == entry[255:224];
       rewritten = previous_data[d];
       if (rewrite) begin
-        rewritten[39:32] &= ~init_clear[d];
+        rewritten[8*INIT_FLAGS_BYTE+:8] &= ~init_clear[d];
         entry[255:224] = crc32({entry[223:0], rewritten}, 60);
       end
       if (i_tx_valid[d] && !beat0 && kind_rewrites[d] > 0 && previous_data[d][2:0] == kind_from[d] &&
@@ -168,6 +202,10 @@ module bl_phy_model #(
         rewritten[2:0] = kind_to[d];
         entry[255:224] = crc32({entry[223:0], rewritten}, 60);
         kind_rewrites[d]--;
+      end
+      if (i_tx_valid[d] && !beat0 && corrupt_seen_init[d] && init_seen(previous_data[d])) begin
+        entry[224] = ~entry[224];
+        seen_init_corrupted[d]++;
       end
       previous_beat0[d] = beat0 && link_up;
       previous_data[d] = entry[255:0];

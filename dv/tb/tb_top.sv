@@ -2680,6 +2680,492 @@ module tb_top #(
     drain(60000);
   endtask
 
+  // subordinate port with W held until the read after it has returned
+
+  localparam int HOLD_W_TIMEOUT = 200;
+  localparam int HOLD_W_WATCHDOG = 1000;
+
+  task automatic test_tunnel_hold_w(input int pairs);
+    logic [31:0] base = 32'h0008_0000 + 32'(pairs << 12);
+    axil_access_t reads [$];
+    axil_access_t writes [$];
+    axil_access_t far [$];
+
+    apb_write(DIE_A, REG_TUNNEL_TIMEOUT, 32'(HOLD_W_TIMEOUT));
+    apb_wait(DIE_A);
+    axil_delay_max[DIE_B] = 0;
+    axil_served[DIE_B].delete();
+    g_die[0].u_axil_manager.hold_w_run(pairs, base);
+    $display("cycle %0d: die A raises %0d write addresses, each followed by a read two cycles later, and holds each W until its read has returned",
+             cycle, pairs);
+
+    // cycle watchdog: some B or R within every HOLD_W_WATCHDOG cycles
+    while (g_die[0].u_axil_manager.hold_active) begin
+      @(posedge clk);
+      if (cycle - g_die[0].u_axil_manager.hold_progress_cycle > HOLD_W_WATCHDOG) begin
+        error($sformatf({"die A AXI4-Lite port stuck with W held: no B or R for %0d cycles since cycle %0d, ",
+                         "%0d of %0d write addresses and %0d of %0d read addresses taken, %0d R and %0d B ",
+                         "returned, %0d W sent"}, HOLD_W_WATCHDOG, g_die[0].u_axil_manager.hold_progress_cycle,
+                        g_die[0].u_axil_manager.hold_aw_taken, pairs, g_die[0].u_axil_manager.hold_ar_taken,
+                        pairs, g_die[0].u_axil_manager.hold_r_taken, g_die[0].u_axil_manager.hold_b_taken,
+                        g_die[0].u_axil_manager.hold_w_taken));
+        finish_test();
+      end
+    end
+    $display("cycle %0d: every access ended, at most %0d write addresses were taken with their data held", cycle,
+             g_die[0].u_axil_manager.hold_without_data_max);
+
+    foreach (axil_results[DIE_A][i]) begin
+      if (axil_results[DIE_A][i].write) writes.push_back(axil_results[DIE_A][i]);
+      else reads.push_back(axil_results[DIE_A][i]);
+    end
+    if (reads.size() != pairs || writes.size() != pairs)
+      error($sformatf("die A: %0d reads and %0d writes ended, expected %0d of each", reads.size(), writes.size(),
+                      pairs));
+
+    // the far response or SLVERR after the access's own timeout
+    foreach (axil_results[DIE_A][i]) begin
+      axil_access_t access = axil_results[DIE_A][i];
+      longint taken = access.done_cycle - access.queued_cycle;
+      $display("%s: response %b after %0d cycles (address at %0d, queued at %0d, ended at %0d)",
+               access_name(DIE_A, access), access.response, taken, access.address_cycle, access.queued_cycle,
+               access.done_cycle);
+      if (access.response == 2'b00) expect_okay(DIE_A, access);
+      else begin
+        expect_slverr(DIE_A, access, HOLD_W_TIMEOUT + 64);
+        if (taken < HOLD_W_TIMEOUT)
+          error($sformatf("%s: SLVERR %0d cycles after it was queued, before its timeout of %0d",
+                          access_name(DIE_A, access), taken, HOLD_W_TIMEOUT));
+      end
+    end
+
+    // the far manager port issues each access that ended OKAY, once, and read k before write k
+    far = axil_served[DIE_B];
+    foreach (axil_results[DIE_A][i]) begin
+      int found = 0;
+      foreach (far[k]) begin
+        if (far[k].address != axil_results[DIE_A][i].address || far[k].write != axil_results[DIE_A][i].write) continue;
+        found++;
+        if (far[k].write && far[k].data !== axil_results[DIE_A][i].data)
+          error($sformatf("%s arrived with data 0x%08h, sent 0x%08h", access_name(DIE_A, axil_results[DIE_A][i]),
+                          far[k].data, axil_results[DIE_A][i].data));
+      end
+      if (found > 1)
+        error($sformatf("%s issued %0d times on die B's manager port", access_name(DIE_A, axil_results[DIE_A][i]),
+                        found));
+      if (found == 0 && axil_results[DIE_A][i].response == 2'b00)
+        error($sformatf("%s ended OKAY but die B never issued it", access_name(DIE_A, axil_results[DIE_A][i])));
+    end
+    if (far.size() > 2 * pairs) error($sformatf("die B issued %0d accesses for %0d sent", far.size(), 2 * pairs));
+    for (int i = 0; i < far.size(); i++)
+      for (int j = i + 1; j < far.size(); j++)
+        if (far[i].write && !far[j].write && far[j].address == far[i].address + 32'd8)
+          error($sformatf("die B issued the write to 0x%08h before the read of 0x%08h whose R released its data",
+                          far[i].address, far[j].address));
+    drain(2000);
+  endtask
+
+  // one-cycle reset of each die in turn under traffic
+
+  task automatic test_reset_one_cycle();
+    logic [N-1:0] all [2];
+    int first = DIE_A;
+
+    void'($value$plusargs("first_reset_die=%d", first));
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(30, 80);
+    for (int phase = 0; phase < 2; phase++) begin
+      int die = phase == 0 ? first : 1 - first;
+      keep_backlogged(cycle + 2000, all, 1, 300, KEEP_RANDOM_LAST, 24);
+      reset_die(die, 1, 1'b1);
+      wait_link(5000);
+      model.link_returned();
+      $display("cycle %0d: link ACTIVE again", cycle);
+      keep_backlogged(cycle + 2000, all, 1, 300, KEEP_RANDOM_LAST, 24);
+      drain(60000);
+      for (int d = 0; d < 2; d++)
+        for (int c = 0; c < N; c++)
+          if (model.after_link[d][c] == 0)
+            error($sformatf("%s to %s channel %0d: no packet sent after the link returned arrived", die_name(d),
+                            die_name(1 - d), c));
+      for (int d = 0; d < 2; d++)
+        for (int c = 0; c < N; c++) model.after_link[d][c] = 0;
+      expect_count(1 - die, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 1, 1);
+      expect_count(die, REG_CNT_PEER_RESET, "CNT_PEER_RESET", 0, 0);
+    end
+  endtask
+
+  // the close beat of a packet cut by a restart, with the next packet already behind it
+
+  task automatic test_close_beat_tuser();
+    localparam int CHANNEL = 11;
+    localparam logic [3:0] CUT_USER = 4'd9;
+    localparam logic [3:0] NEXT_USER = 4'd3;
+    beat_queue_t packet;
+    beat_queue_t first;
+    beat_queue_t rest;
+    longint bytes_before;
+    longint close_cycle = -1;
+    logic [3:0] close_user;
+    int waited = 0;
+    bit done = 1'b0;
+
+    set_ports(0, 100);
+
+    // seven full beats of a packet with TUSER 9: one 56-byte segment, with no TLAST yet
+    packet = make_packet(stimulus, 72, KEEP_FULL, CUT_USER);
+    foreach (packet[i]) begin
+      if (i < 7) first.push_back(packet[i]);
+      else rest.push_back(packet[i]);
+    end
+    push_packet(DIE_A, CHANNEL, first);
+    while (model.rx_data[DIE_A][CHANNEL].size() < 24 && waited < 2000) begin
+      @(posedge clk);
+      waited++;
+    end
+    sink_stall[DIE_B][CHANNEL] = 1'b1;
+    repeat (40) @(posedge clk);
+    $display("cycle %0d: die B egress port %0d stalled after %0d bytes of the packet with TUSER %0d, TVALID %b",
+             cycle, CHANNEL, model.rx_data[DIE_A][CHANNEL].size(), CUT_USER, m_tvalid[DIE_B][CHANNEL]);
+    if (!m_tvalid[DIE_B][CHANNEL] || !model.rx_active[DIE_A][CHANNEL] || model.rx_data[DIE_A][CHANNEL].size() >= 56)
+      error($sformatf("case not reached: die B egress port %0d is not holding a beat inside the packet (TVALID %b, %0d bytes delivered)",
+                      CHANNEL, m_tvalid[DIE_B][CHANNEL], model.rx_data[DIE_A][CHANNEL].size()));
+
+    fork
+      // the first TKEEP-zero TLAST beat taken at the port from here on
+      while (!done) begin
+        @(posedge clk);
+        if (close_cycle < 0 && m_tvalid[DIE_B][CHANNEL] && m_tready[DIE_B][CHANNEL] && m_tlast[DIE_B][CHANNEL] &&
+            m_tkeep[DIE_B][CHANNEL] == 8'h00) begin
+          close_cycle = cycle;
+          close_user = m_tuser[DIE_B][CHANNEL];
+        end
+      end
+      begin
+        model.reset_event();
+        $display("cycle %0d: die A restarts its link", cycle);
+        apb_write(DIE_A, REG_LINK_CTRL, 32'h2);
+        apb_wait(DIE_A);
+        // the rest of the cut packet ends it at A's ingress
+        push_packet(DIE_A, CHANNEL, rest);
+        waited = 0;
+        while (link_state[DIE_A] == STATE_ACTIVE && waited < 100) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (waited >= 100) error("die A still ACTIVE 100 cycles after LINK_CTRL.RESTART");
+        wait_link(5000);
+        model.link_returned();
+        $display("cycle %0d: link ACTIVE again", cycle);
+
+        bytes_before = monitor[DIE_A].channel_bytes[CHANNEL];
+        push_packet(DIE_A, CHANNEL, make_packet(stimulus, 100, KEEP_FULL, NEXT_USER));
+        waited = 0;
+        while (monitor[DIE_A].channel_bytes[CHANNEL] == bytes_before && waited < 2000) begin
+          @(posedge clk);
+          waited++;
+        end
+        if (monitor[DIE_A].channel_bytes[CHANNEL] == bytes_before)
+          error($sformatf("die A sent no segment of channel %0d after the restart", CHANNEL));
+        repeat (phy_latency[DIE_A] + 40) @(posedge clk);
+        $display("cycle %0d: first segment of the packet with TUSER %0d arrived at die B, port %0d released", cycle,
+                 NEXT_USER, CHANNEL);
+        sink_stall[DIE_B][CHANNEL] = 1'b0;
+        drain(20000);
+        done = 1'b1;
+      end
+    join
+    if (close_cycle < 0)
+      error($sformatf("die B egress port %0d gave no TKEEP-zero TLAST beat for the packet cut by the restart", CHANNEL));
+    else if (close_user !== CUT_USER)
+      error($sformatf("die B egress port %0d: the TKEEP-zero TLAST beat that closes the cut packet (cycle %0d) has TUSER %0d, expected %0d",
+                      CHANNEL, close_cycle, close_user, CUT_USER));
+    else $display("cycle %0d: close beat with TUSER %0d", close_cycle, close_user);
+  endtask
+
+  // APB read with wait states and PWDATA moving in each
+
+  task automatic test_apb_read_pwdata();
+    localparam int CHANNEL = 3;
+    logic [31:0] rate [2] = '{32'd1234, 32'd777};
+
+    for (int d = 0; d < 2; d++) begin
+      apb_write(d, REG_RATE + 12'(4 * CHANNEL), rate[d]);
+      apb_wait(d);
+    end
+    g_die[0].u_apb.read_pwdata_noise = 1'b1;
+    g_die[1].u_apb.read_pwdata_noise = 1'b1;
+    for (int d = 0; d < 2; d++) begin
+      apb_check(d, REG_RATE + 12'(4 * CHANNEL), rate[d]);
+      apb_wait(d);
+    end
+    g_die[0].u_apb.read_pwdata_noise = 1'b0;
+    g_die[1].u_apb.read_pwdata_noise = 1'b0;
+    $display("RATE[%0d] reads saw %0d and %0d wait states", CHANNEL, g_die[0].u_apb.noise_wait_states,
+             g_die[1].u_apb.noise_wait_states);
+    if (g_die[0].u_apb.noise_wait_states == 0 || g_die[1].u_apb.noise_wait_states == 0)
+      error("a read of RATE had no wait state, so PWDATA never moved");
+    for (int d = 0; d < 2; d++) begin
+      apb_write(d, REG_RATE + 12'(4 * CHANNEL), 32'h0);
+      apb_check(d, REG_RATE_SUM, 32'h0);
+      apb_wait(d);
+    end
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < N; c++) add_packet(d, c, 1, 100, KEEP_FULL);
+    drain(20000);
+  endtask
+
+  // tunnel requests on the raw transmit wire of die A, every valid beat included. A request is
+  // found by its segment header, flag byte and address.
+
+  localparam int REQUEST_CHANNEL = 16;
+
+  function automatic logic [23:0] request_header(bit write);
+    logic [23:0] header = '0;
+    header[4:0] = 5'(REQUEST_CHANNEL);
+    header[10:5] = write ? 6'd10 : 6'd6;
+    header[11] = 1'b1;
+    header[12] = 1'b1;
+    return header;
+  endfunction
+
+  bit wire_watch;
+  bit wire_beat0;
+  logic [255:0] wire_previous;
+  logic [31:0] watch_write_address;
+  logic [31:0] watch_read_address;
+  longint watch_write_cycle;
+  logic [7:0] watch_write_tag;
+  longint watch_read_cycle;
+  longint watch_tag_cycle;
+  longint watch_fall_cycle;
+  int watch_down;
+
+  // at the falling edge, the beat shown is the one the PHY samples at the next rising edge
+  always @(negedge clk) begin
+    if (wire_watch && tx_valid[DIE_A]) begin
+      logic [511:0] window;
+      bit beat0;
+      window = {tx_data[DIE_A], wire_previous};
+      beat0 = !wire_beat0;
+      for (int p = 0; p + 10 <= 64; p++) begin
+        logic [79:0] bytes;
+        bytes = window[8*p+:80];
+        if (bytes[23:0] == request_header(1'b1) && bytes[39:32] == 8'hF1 && bytes[71:40] == watch_write_address &&
+            watch_write_cycle < 0) begin
+          watch_write_cycle = cycle + 1;
+          watch_write_tag = bytes[31:24];
+          $display("cycle %0d: the write's request (tag %0d) is on die A's wire", watch_write_cycle, watch_write_tag);
+        end
+        if (bytes[23:0] == request_header(1'b0) && bytes[39:32] == 8'h00 && bytes[71:40] == watch_read_address &&
+            watch_read_cycle < 0) begin
+          watch_read_cycle = cycle + 1;
+          $display("cycle %0d: the read's request (tag %0d) is on die A's wire", watch_read_cycle, bytes[31:24]);
+        end
+        if (bytes[23:0] == request_header(1'b0) && watch_write_cycle >= 0 && bytes[31:24] == watch_write_tag + 8'd1 &&
+            bytes[39:32] == 8'h00 && watch_tag_cycle < 0)
+          watch_tag_cycle = cycle + 1;
+      end
+      // train_done falls once the flit that carries the write's request has left
+      if (!beat0 && watch_write_cycle >= 0 && watch_fall_cycle < 0) begin
+        u_phy.force_retrain(watch_down);
+        watch_fall_cycle = cycle + 1;
+      end
+      wire_beat0 = beat0;
+      wire_previous = tx_data[DIE_A];
+    end else if (wire_watch) begin
+      wire_beat0 = 1'b0;
+    end
+  end
+
+  task automatic test_tunnel_withdraw();
+    localparam int TIMEOUT = 409;
+    logic [N-1:0] all [2];
+    logic [1:0] write_response;
+    logic [1:0] read_response;
+    logic [31:0] read_data;
+    bit write_timed_out;
+    bit read_timed_out;
+    longint start;
+    longint write_done = -1;
+    longint read_done = -1;
+    longint active_cycle;
+
+    apb_write(DIE_A, REG_TUNNEL_TIMEOUT, 32'(TIMEOUT));
+    apb_wait(DIE_A);
+    axil_delay_max[DIE_B] = 20;
+    axil_served[DIE_B].delete();
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(50, 80);
+    watch_write_address = 32'h0009_0A00;
+    watch_read_address = 32'h0009_0A04;
+    watch_write_cycle = -1;
+    watch_read_cycle = -1;
+    watch_tag_cycle = -1;
+    watch_fall_cycle = -1;
+    watch_down = 860;
+    wire_beat0 = 1'b0;
+
+    fork
+      keep_backlogged(cycle + 4000, all, 1, 200, KEEP_RANDOM_LAST, 8);
+      begin
+        repeat (500) @(posedge clk);
+        wire_watch = 1'b1;
+        start = cycle;
+        $display("cycle %0d: die A queues a write and then a read", start);
+        fork
+          begin
+            g_die[0].u_axil_manager.write(watch_write_address, 32'hCAFE_0409, 4000, write_response, write_timed_out);
+            write_done = cycle;
+          end
+          begin
+            @(posedge clk);
+            g_die[0].u_axil_manager.read(watch_read_address, 4000, read_data, read_response, read_timed_out);
+            read_done = cycle;
+          end
+        join
+        wait_link(5000);
+        active_cycle = cycle;
+        $display("cycle %0d: link ACTIVE again", active_cycle);
+        repeat (1500) @(posedge clk);
+        wire_watch = 1'b0;
+      end
+    join
+    drain(20000);
+
+    $display("write ended at cycle %0d with %b, read at cycle %0d with %b (from cycle %0d), train_done fell at cycle %0d",
+             write_done, write_response, read_done, read_response, start, watch_fall_cycle);
+    if (watch_write_cycle < 0 || watch_fall_cycle < 0)
+      error("case not reached: the write's request never went on the wire");
+    else if (watch_read_cycle >= 0 && watch_read_cycle <= watch_fall_cycle)
+      error($sformatf("case not reached: the read's request was on the wire at cycle %0d, before train_done fell at cycle %0d",
+                      watch_read_cycle, watch_fall_cycle));
+    if (read_timed_out) error("the read got no response");
+    else if (read_response != 2'b10 || read_data !== 32'h0)
+      error($sformatf("the read ended with response %b data 0x%08h, expected SLVERR and zero after its timeout",
+                      read_response, read_data));
+    else if (read_done - start < TIMEOUT || read_done - start > TIMEOUT + 64)
+      error($sformatf("the read ended with SLVERR %0d cycles after it was issued, expected %0d to %0d", read_done - start,
+                      TIMEOUT, TIMEOUT + 64));
+    if (write_timed_out) error("the write got no response");
+    if (watch_read_cycle > watch_fall_cycle)
+      error($sformatf("the read's request, withdrawn at its timeout, went on die A's wire at cycle %0d", watch_read_cycle));
+    if (watch_tag_cycle >= 0 && watch_tag_cycle != watch_read_cycle)
+      error($sformatf("a read request with the withdrawn read's tag %0d went on die A's wire at cycle %0d",
+                      watch_write_tag + 8'd1, watch_tag_cycle));
+    foreach (axil_served[DIE_B][i])
+      if (!axil_served[DIE_B][i].write)
+        error($sformatf("die B issued a read of 0x%08h on its manager port at cycle %0d, the withdrawn read",
+                        axil_served[DIE_B][i].address, axil_served[DIE_B][i].done_cycle));
+
+    // the tunnel works afterwards
+    axil_queued[DIE_A] = 1'b1;
+    axil_queue(DIE_A, 1'b0, 32'h0009_0B00, 32'h0);
+    axil_queue(DIE_A, 1'b1, 32'h0009_0B04, 32'hCAFE_0410);
+    axil_wait(DIE_A, 2, 3000);
+    foreach (axil_results[DIE_A][i]) expect_okay(DIE_A, axil_results[DIE_A][i]);
+    expect_count(DIE_A, REG_CNT_TUNNEL_TIMEOUT, "CNT_TUNNEL_TIMEOUT", 2, 2);
+  endtask
+
+  // a restarted side meets an INIT of its peer's previous epoch
+
+  localparam logic [2:0] STATE_INIT = 3'd2;
+
+  // during bring-up every INIT from B with seen set is lost, so A stays in INIT while B is ACTIVE
+  // and sends DATA flits, which A takes and frees. Then B is reset.
+  task automatic stale_credit_bringup();
+    logic [N-1:0] from_b [2];
+    int waited = 0;
+    int freed_min = 256;
+    int freed_max = 0;
+    longint a_init_cycle = -1;
+    longint b_init_cycle = -1;
+    longint release_cycle;
+    bit a_fresh_seen = 1'b0;
+
+    u_phy.corrupt_seen_init[DIE_B] = 1'b1;
+    set_ports(0, 100);
+    while (!(link_state[DIE_B] == STATE_ACTIVE && link_state[DIE_A] == STATE_INIT && a_fresh_seen) &&
+           waited < 3000) begin
+      @(negedge clk);
+      if (monitor[DIE_A].flit_seen && u_phy.is_init(monitor[DIE_A].beat0))
+        a_fresh_seen = u_phy.init_fresh(monitor[DIE_A].beat0) && u_phy.init_seen(monitor[DIE_A].beat0);
+      waited++;
+    end
+    if (waited >= 3000) begin
+      error($sformatf("case not reached: B in state %0d and A in state %0d after 3000 cycles, A's last INIT %s",
+                      link_state[DIE_B], link_state[DIE_A], a_fresh_seen ? "fresh with seen set" : "not fresh with seen set"));
+      finish_test();
+    end
+    $display("cycle %0d: die B ACTIVE, die A in INIT sending fresh INITs with seen set", cycle);
+
+    from_b[DIE_A] = '0;
+    from_b[DIE_B] = '1;
+    keep_backlogged(cycle + 1500, from_b, 1, 16, KEEP_FULL, 4);
+    if (link_state[DIE_A] != STATE_INIT)
+      error($sformatf("case not reached: die A left INIT (state %0d) while B's INITs with seen set were lost",
+                      link_state[DIE_A]));
+    for (int k = 0; k < NUM_PORTS; k++) begin
+      if (monitor[DIE_A].freed_advertised[k] < freed_min) freed_min = monitor[DIE_A].freed_advertised[k];
+      if (monitor[DIE_A].freed_advertised[k] > freed_max) freed_max = monitor[DIE_A].freed_advertised[k];
+    end
+    $display("cycle %0d: die A advertises freed counts of %0d to %0d on the reserved classes, %0d INITs with seen set lost",
+             cycle, freed_min, freed_max, u_phy.seen_init_corrupted[DIE_B]);
+    if (u_phy.seen_init_corrupted[DIE_B] == 0) error("case not reached: no INIT from B with seen set was corrupted");
+
+    // B restarts from reset while A still holds the counts of B's first epoch
+    @(posedge clk);
+    u_phy.corrupt_seen_init[DIE_B] = 1'b0;
+    fork
+      reset_die(DIE_B, 4, 1'b1);
+      begin
+        wait (!rst_n[DIE_B]);
+        wait (rst_n[DIE_B]);
+        release_cycle = cycle;
+        while (a_init_cycle < 0 || b_init_cycle < 0) begin
+          @(negedge clk);
+          for (int d = 0; d < 2; d++)
+            if (monitor[d].flit_seen && u_phy.is_init(monitor[d].beat0)) begin
+              if (d == DIE_A && a_init_cycle < 0 && u_phy.init_seen(monitor[d].beat0)) a_init_cycle = cycle;
+              if (d == DIE_B && b_init_cycle < 0 && u_phy.init_fresh(monitor[d].beat0) &&
+                  !u_phy.init_seen(monitor[d].beat0))
+                b_init_cycle = cycle;
+            end
+          if (cycle > release_cycle + 3000) break;
+        end
+      end
+    join
+    wait (a_init_cycle >= 0 && b_init_cycle >= 0 || cycle > release_cycle + 3000);
+    $display("after the reset: A's first INIT with seen set completed on A's wire at cycle %0d, B's fresh INIT at cycle %0d",
+             a_init_cycle, b_init_cycle);
+    if (a_init_cycle < 0 || b_init_cycle < 0 || a_init_cycle > b_init_cycle + phy_latency[DIE_B])
+      error($sformatf("case not reached: A's INIT with seen set (cycle %0d) was not sent before B's fresh INIT (cycle %0d) reached A",
+                      a_init_cycle, b_init_cycle));
+    else
+      $display("A's INIT reaches B at cycle %0d, B's fresh INIT reaches A at cycle %0d",
+               a_init_cycle + phy_latency[DIE_A], b_init_cycle + phy_latency[DIE_B]);
+  endtask
+
+  task automatic test_init_stale_credit();
+    logic [N-1:0] all [2];
+
+    model.link_returned();
+    $display("cycle %0d: link ACTIVE after the reset of die B", cycle);
+    all[0] = '1;
+    all[1] = '1;
+    set_ports(20, 80);
+    keep_backlogged(cycle + 3000, all, 1, 300, KEEP_RANDOM_LAST, 16);
+    drain(60000);
+    for (int d = 0; d < 2; d++)
+      for (int c = 0; c < N; c++)
+        if (model.after_link[d][c] == 0)
+          error($sformatf("%s to %s channel %0d: no packet sent after the link returned arrived", die_name(d),
+                          die_name(1 - d), c));
+    for (int d = 0; d < 2; d++) expect_count(d, REG_CNT_SEG_DROP, "CNT_SEG_DROP", 0, 0);
+  endtask
+
   initial begin
     logic [479:0] check_input = '0;
     logic [N-1:0] all_channels = '1;
@@ -2727,6 +3213,7 @@ module tb_top #(
     end
 
     power_on();
+    if (test_name == "init_stale_credit") stale_credit_bringup();
     if (test_name == "init_cross_reset") wait (seen_reset_cycle >= 0 || cycle > 5000);
     wait_link(5000);
     $display("cycle %0d: link ACTIVE", cycle);
@@ -2797,6 +3284,13 @@ module tb_top #(
       "rate_weights_eight": test_rate_weights(8, 1, 1433, 500);
       "proto_kind": test_proto_kind();
       "init_cross_reset": test_init_cross_reset();
+      "tunnel_hold_w_one": test_tunnel_hold_w(1);
+      "tunnel_hold_w_four": test_tunnel_hold_w(4);
+      "reset_one_cycle": test_reset_one_cycle();
+      "close_beat_tuser": test_close_beat_tuser();
+      "apb_read_pwdata": test_apb_read_pwdata();
+      "tunnel_withdraw": test_tunnel_withdraw();
+      "init_stale_credit": test_init_stale_credit();
       default: error($sformatf("unknown test %s", test_name));
     endcase
 
