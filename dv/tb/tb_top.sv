@@ -2962,10 +2962,17 @@ module tb_top #(
             watch_read_cycle < 0) begin
           watch_read_cycle = cycle + 1;
           $display("cycle %0d: the read's request (tag %0d) is on die A's wire", watch_read_cycle, bytes[31:24]);
+          if (watch_fall_cycle >= 0)
+            error($sformatf("the read's request, withdrawn at its timeout, is on die A's wire at cycle %0d, train_done fell at cycle %0d",
+                            watch_read_cycle, watch_fall_cycle));
         end
         if (bytes[23:0] == request_header(1'b0) && watch_write_cycle >= 0 && bytes[31:24] == watch_write_tag + 8'd1 &&
-            bytes[39:32] == 8'h00 && watch_tag_cycle < 0)
+            bytes[39:32] == 8'h00 && watch_tag_cycle < 0) begin
           watch_tag_cycle = cycle + 1;
+          if (watch_fall_cycle >= 0 && watch_tag_cycle != watch_read_cycle)
+            error($sformatf("a read request with the withdrawn read's tag %0d is on die A's wire at cycle %0d",
+                            bytes[31:24], watch_tag_cycle));
+        end
       end
       // train_done falls once the flit that carries the write's request has left
       if (!beat0 && watch_write_cycle >= 0 && watch_fall_cycle < 0) begin
@@ -3050,11 +3057,6 @@ module tb_top #(
       error($sformatf("the read ended with SLVERR %0d cycles after it was issued, expected %0d to %0d", read_done - start,
                       TIMEOUT, TIMEOUT + 64));
     if (write_timed_out) error("the write got no response");
-    if (watch_read_cycle > watch_fall_cycle)
-      error($sformatf("the read's request, withdrawn at its timeout, went on die A's wire at cycle %0d", watch_read_cycle));
-    if (watch_tag_cycle >= 0 && watch_tag_cycle != watch_read_cycle)
-      error($sformatf("a read request with the withdrawn read's tag %0d went on die A's wire at cycle %0d",
-                      watch_write_tag + 8'd1, watch_tag_cycle));
     foreach (axil_served[DIE_B][i])
       if (!axil_served[DIE_B][i].write)
         error($sformatf("die B issued a read of 0x%08h on its manager port at cycle %0d, the withdrawn read",
