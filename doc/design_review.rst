@@ -268,3 +268,33 @@ model and trial mappings.
        stay in the port's buffer.
      - ``make unit-ingress`` (the exact case, and full descriptor queues);
        ``make top`` test ``close_two_blocked`` (the channel's credit blocked).
+
+Rate scheduling review
+----------------------
+
+The scheduler was reviewed against the requirements after the second area
+pass, with the top-level rate results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 30 8 30 28
+
+   * - no.
+     - failing case
+     - severity
+     - fix
+     - cover
+   * - 18
+     - RATE 1,400 on channels 0 and 1 and 200 on the other 14, all
+       backlogged: every channel delivers about 410 bytes per 256 cycles,
+       because a visit ended when the channel's two-entry descriptor queue
+       ran dry and its leftover budget was dropped.
+     - high
+     - Deficits refilled by time (RATE per 256-cycle period, the kept
+       deficit capped at 59), charged the wire bytes of each grant and kept
+       across an empty queue. Picks go first to eligible channels with a
+       positive deficit, then to every eligible channel without a charge.
+     - ``make top`` tests ``rate_weights`` and ``rate_weights_eight``, and
+       ``rate_quad``, ``rate_five`` and ``one_channel_rate``. Open: top-level
+       tests with changing load, a ``RATE`` write while running, rate-zero
+       channels beside rated ones and a channel whose credit is blocked.

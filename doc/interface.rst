@@ -834,10 +834,50 @@ may hold an access for wait states. Fields not listed read as zero.
      - 0
      - one-way link delay in cycles
 
-Programmed rates are used by the scheduler's deficit round-robin: each
-channel's share of the link follows its rate, and channels with rate zero are
-served only when no rated channel is waiting. Tunnel segments go first,
-at most one per DATA flit.
+Rate scheduling
+~~~~~~~~~~~~~~~
+
+``RATE[c]`` is counted in wire bytes, a segment's data bytes plus its 3-byte
+header, per period of 256 cycles. The scheduler keeps a deficit per channel
+and refills it once per period: the deficit becomes ``RATE`` plus the old
+deficit, with the old deficit counted as at most 59. Each channel is refilled
+in its own 16-cycle slot of the period. A stream channel is eligible when it has
+a closed segment waiting and a credit for it (see Credits). Each grant is
+picked in two classes, each round-robin from the last channel served in that
+class:
+
+#. The eligible channels with a nonzero ``RATE`` and a positive deficit. The
+   grant is charged the segment's wire bytes, so a deficit never falls below
+   -58.
+#. Only when the first class has no eligible channel, every eligible channel,
+   rate zero included, without a charge.
+
+A channel with ``RATE`` zero is therefore served only when no eligible
+channel with a nonzero ``RATE`` has a positive deficit, and it then shares
+the spare capacity round-robin with the others. The deficit is kept while a
+channel is not eligible, so a backlogged channel's share does not depend on
+how many segments it has queued.
+
+The guarantee is stated over whole periods. A channel that stays eligible
+for ``n`` consecutive periods (``n`` of 2 or more, 256 x ``n`` cycles from
+any cycle) is granted at least (``n`` - 1) x ``RATE`` - 117 wire bytes in
+them. The 117 bytes are one segment that the channel may have drawn ahead of
+the window (58) and one segment's worth of deficit that it may still hold at
+its end (59). The bound holds while the first class fits the link: the link
+stays ACTIVE without replays, and the DATA flits are filled with segments, as
+they are when segments carry 25 data bytes or more on average. The link then
+carries about 6,700 wire bytes per period, against at most 5,734 of rates, so
+the first class is served in full and the rest of the link goes to the second
+class. When many channels that have stored a full deficit become eligible
+together, the first class can exceed the link for a few periods, and the
+bound holds for windows that start after that.
+
+A ``RATE`` write that is accepted takes effect at the channel's next refill,
+at most one period after the write, and that refill caps the kept deficit at
+59 as usual. A channel whose ``RATE`` is written to zero leaves the first
+class at once. A peer reset or a link restart clears every deficit.
+
+Tunnel segments go first, at most one per DATA flit.
 
 When requests meet
 ------------------

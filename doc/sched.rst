@@ -4,17 +4,17 @@ Scheduler
 ``bl_sched`` chooses the next segment for the transmitter. It grants at most
 one segment per cycle from three sources: the oldest descriptor of each stream
 channel in the segment buffer, the tunnel request segment and the tunnel
-response segment. Stream channels share the link by deficit round-robin
-weighted by their programmed rates, tunnel segments go ahead of them, and
-every segment needs a credit. The unit also holds the ``RATE`` registers with
-their admission check.
+response segment. Stream channels share the link by deficit round-robin, with
+deficits refilled by time from their programmed rates, tunnel segments go
+ahead of them, and every segment needs a credit. The unit also holds the
+``RATE`` registers with their admission check.
 
 The per-channel state that only one channel needs at a time (sent counts,
-carried deficit, reservation, returned credit, rate) is read through one
-shared select by a channel stage, which books each grant in the cycle after
-it and keeps a pair of registered credit flags per channel. The picker itself
-works only on those flags, the descriptor valid bits and a few pointers, so a
-pick never waits for credit arithmetic.
+deficit, reservation, returned credit, rate) is read through one shared
+select by a channel stage, which books each grant in the cycle after it,
+refills the deficits and keeps three registered flags per channel. The
+picker itself works only on those flags, the descriptor valid bits and a few
+pointers, so a pick never waits for credit or deficit arithmetic.
 
 .. list-table::
    :header-rows: 1
@@ -22,11 +22,11 @@ pick never waits for credit arithmetic.
    * - module
      - contents
    * - ``bl_sched``
-     - pick order, deficit round-robin visits, flush discards, the two-entry
-       output stage and the tunnel data register
+     - pick order in two classes, flush discards, the two-entry output stage
+       and the tunnel data register
    * - ``bl_sched_stage``
-     - channel table (sent counts and carried deficit), the shared select,
-       credit flags, the visit budget and the rescan of idle channels
+     - channel table (sent counts and deficit), the shared select, credit
+       and deficit flags, the refill and the rescan of idle channels
    * - ``bl_sched_pool``
      - shared pool in use, tunnel request and response classes
    * - ``bl_sched_rate``
@@ -105,23 +105,24 @@ Each cycle the unit makes one pick when the second output entry is free and
 #. A tunnel segment, when ``TUNNEL_EN`` is set, ``i_grant_tunnel_ok`` is
    high, its class has a credit and no tunnel segment is already held in the
    output stage. Requests and responses alternate when both wait.
-#. The channel of the current visit, while its budget is not negative and it
-   is eligible.
-#. A new visit, to the next eligible rated channel after the current one.
-#. When no rated channel is eligible, the next eligible channel with rate
-   zero after the last one served.
+#. The first class: the next eligible channel after the last one served in
+   this class among the channels with a nonzero rate and a positive deficit.
+   The grant is charged to the deficit (see `Deficits`_).
+#. The second class, only when the first has no candidate: the next eligible
+   channel after the last one served in this class, rate zero included. The
+   grant is not charged.
 
 A stream channel is eligible when it has a descriptor, is not in discard mode
 and has a credit by its flags (see `Credits`_). While ``i_link_active`` is
 low only discards are picked. The link is checked on the final choice, which
-keeps it off the picker path. One rotating picker serves the discard, new
-visit and rate-zero cases. Its request vector and start position are selected
-before it by the highest case that has a request.
+keeps it off the picker path. One rotating picker serves the discards and
+both classes. Its request vector and start position are selected before it
+by the highest case that has a request, and discards share the start
+position of the second class.
 
-No stream segment is picked in the cycle after the first grant of a visit,
-while the stage sets up the budget, nor after a continuing grant that the
-stage could not book at once (see `Channel stage`_). Tunnel segments and
-discards can use those cycles.
+No stream segment is picked while the stage books a grant and a rate write,
+an overdue refill or an overdue scan step waits for it (see `Channel
+stage`_). Tunnel segments and discards can use those cycles.
 
 The pick pops the descriptor or the tunnel segment in the same cycle. The
 entry written to the output stage holds the header fields, the first region
@@ -162,38 +163,39 @@ The output stage has two entries, so a pick never waits on ``i_grant_ready``
 in the same cycle. Their fields load through clock gates, and only the
 discard and pool bits change in place on a flush.
 
-Deficit round-robin
--------------------
+Deficits
+--------
 
-A visit serves one rated channel until its budget goes negative or the channel
-stops being eligible. The first segment of a visit is always granted. The
-budget is set to ``RATE[c] - carry[c]`` less that segment's wire bytes
-(length + 3), and every further segment of the visit is charged its wire bytes
-in the cycle after its grant. The continue decision sees the charge of the
-segment granted in the cycle before, so a visit ends exactly when the budget
-goes negative and overdraws it by at most one segment (59 bytes).
+Each channel has a signed 14-bit deficit in wire bytes. A free-running
+256-cycle period, started at reset, is split into 16-cycle slots, and slot
+``c`` refills channel ``c``, so every channel is refilled once per period. A refill sets the deficit to ``RATE[c]`` plus the old deficit, with
+the old deficit counted as at most 59 (one segment's wire bytes). A grant of
+the first class is charged the segment's wire bytes (length + 3) when the
+stage books it. A first-class grant needs a positive deficit, so the deficit
+stays between -58 and ``RATE[c]`` + 59, and it is kept while the channel has
+no descriptor or no credit.
 
-The overdraw is stored per channel as ``carry[c]`` (6 bits) and taken off the
-next visit's budget. A positive leftover is dropped at the end of a visit, so
-a channel that ran out of segments or credits does not save up a burst. For a
-channel that stays backlogged and has credit, the carry stays between 0 and 59
-when ``RATE[c]`` is at least 59, and over ``k`` visits the channel receives
-``k * RATE[c]`` wire bytes within 59 bytes. Visits go round the eligible
-channels in order, so two channels ``i`` and ``j`` that stay eligible over an
-interval receive wire bytes ``S`` with
-``|S_i / RATE_i - S_j / RATE_j| <= 1 + 59 / RATE_i + 59 / RATE_j``.
+The refill and the charge share one adder. A refill needs a stage cycle in
+which no grant is booked. It takes the first free cycle of its slot in which
+the stage does not follow a channel, and from the ninth cycle of the slot it
+stops stream picks while the stage is busy, as an overdue scan step does. It
+is therefore done at most about 12 cycles into its slot, while the slot
+number still names the channel.
 
-The quantum is the rate itself, so a visit holds the link for at most
-``RATE[c] + 59`` wire bytes, and a round of every rated channel is at most the
-sum of the rates plus 59 bytes per channel. A channel programmed below 59 gets
-one segment per visit and its carry stops at 63, so its share is the larger of
-its rate and one segment per round. The admission cap keeps the sum of rates
-at 5,734 and the overdraws add at most 944 bytes, so the longest round of all
-16 channels fits in the 7,168 payload bytes that the link carries in 256
-cycles.
+Each channel has a registered deficit flag, written by the stage with the
+credit flags. It is set when the new deficit is positive, except that a
+charged grant of the same channel in the same cycle, whose length the stage
+does not take, makes it require a deficit above 59. A followed channel can
+therefore drop out of the first class for one cycle with a deficit of 1 to
+59, and returns once the stage has booked its last grant.
 
-Rate-zero channels take no budget and get one segment per pick in
-round-robin order, on a pointer of their own that discards share.
+The first class takes every channel's rate in every period as long as the
+link carries it. The admission cap keeps the sum of the rates at 5,734,
+below the 7,168 payload bytes of 256 cycles, and the second class shares the
+rest of the link round-robin, charging nothing. A channel with rate zero is
+never in the first class. A change of ``RATE[c]`` applies from the channel's
+next refill, and the first class drops a channel at once when its rate is
+written to zero.
 
 Credits
 -------
@@ -237,11 +239,14 @@ channel keeps a reservation of at least one slot.
 Each channel has two registered flags, one for a reserved credit and one for
 a pool credit under its cap. A stream channel is eligible when its reserved
 flag is set, or when its pool flag and the shared pool flag are both set.
-The reserved credit is spent first. When a channel is granted, the flag of
-the class it used is cleared unless the stage is working on that channel in
-the same cycle. All flags are cleared while ``i_link_active`` is low, and
-they are rebuilt by the stage afterwards. A rise of ``i_peer_credit`` only
-makes a flag conservative until the stage reaches the channel again.
+The reserved credit is spent first. When a channel is granted while the
+stage works on another channel, both of its flags are cleared until the
+stage books the grant in the next cycle. The channel is therefore not
+eligible in that cycle, and its next grant cannot take pool credit while
+reserved credit is still free. All flags are cleared while
+``i_link_active`` is low, and they are rebuilt by the stage afterwards. A
+rise of ``i_peer_credit`` only makes a flag conservative until the stage
+reaches the channel again.
 
 The shared pool flag is kept by ``bl_sched_pool``. It counts every pool
 grant in one total and sums the returned pool counts of all channels one
@@ -259,30 +264,30 @@ one-hot select, and writes the new flags of the channel. The channel is
 chosen in this order:
 
 #. The channel granted in the previous cycle. Its sent count of the used class
-   is incremented, a rated grant is charged to the visit budget and the carry
-   is updated. This is the only case that writes the table.
+   is incremented, and a first-class grant is charged to its deficit.
 #. A waiting ``RATE`` write, which reads the old rate through the same select.
-#. The channel granted last, while it still has a descriptor.
+#. The channel granted last, while it still has a descriptor and neither a
+   scan step nor a refill is overdue.
+#. A waiting refill (see `Deficits`_).
 #. The next channel of a rescan of all channels.
 
-The flags it writes count a grant of the same channel in the same cycle, so
-a channel that the stage follows can be granted in every cycle. A grant of
-any other channel clears that channel's flag, and it waits one cycle for the
-stage. This is the cycle without a stream pick after the first grant of a
-visit.
+Only the first and the fourth case write the table. The flags it writes
+count a grant of the same channel in the same cycle, so a channel that the
+stage follows can be granted in every cycle. A grant of any other channel
+clears that channel's credit flags, and it waits one cycle for the stage.
 
 The rescan rebuilds flags that returned credit has made stale. When seven
 cycles have passed without a rescan step, stream picks stop while the stage is
 busy, so the next cycle is free for the step. The same is done for a waiting
-``RATE`` write. A blocked channel therefore sees its returned credit within
-about ``9 * NUM_CHANNELS`` cycles in the worst case, and within
-``NUM_CHANNELS`` cycles when the unit is idle and follows no channel.
+``RATE`` write and an overdue refill. A blocked channel therefore sees its
+returned credit within about ``9 * NUM_CHANNELS`` cycles in the worst case,
+and within ``NUM_CHANNELS`` cycles when the unit is idle and follows no channel.
 
 Flush
 -----
 
 ``i_flush`` returns the unit to its state after reset, except for the rate
-registers. Sent counts, carries, flags, the budget, pointers and the visit
+registers and the refill period. Sent counts, deficits, flags and pointers
 are cleared, and every channel enters discard mode. In discard mode a
 descriptor without sop is granted with ``o_grant_discard`` set, no credit and
 no charge, and a descriptor with sop, or the discard of one with eop, ends
@@ -367,7 +372,8 @@ free inputs of the module.
        ``i_flush`` is low. A stream grant needs the channel's reserved flag,
        or its pool flag and the shared pool flag, and takes the class by the
        rule of ``bl_sched`` (reserved first). A tunnel grant needs its class
-       flag. The visit, rate and length inputs of the stage are free.
+       flag. A charged grant needs the channel's deficit flag. The rate and
+       length inputs of the stage are free.
    * - wire
      - a count per class of segments granted and not yet received. In each
        cycle one of them can arrive at the receiver or be dropped.
@@ -401,6 +407,11 @@ free inputs of the module.
      - the pool grant total equals the sum of the per-channel pool counts
    * - ``*_flag(s)_sound``
      - a set flag never shows a credit that is not there
+   * - ``reserved_first_flags``
+     - a channel whose pool flag is set and reserved flag clear has used its
+       reservation, counting the returns up to the stage's last step on that
+       channel, so a pool grant is never made while the stage knows of free
+       reserved credit
    * - ``pool_estimate_*``, ``pool_pending_*``, ``scan_starts_empty``
      - the pool in use that ``bl_sched_pool`` works with is never below the
        true figure and never above the limit, now and at the next published
@@ -415,7 +426,9 @@ pool-estimate properties are the invariants that make the induction close.
 Three faults planted by hand in copies of the units were each caught in the
 base case within 13 steps: a stage that ignores a grant of the same channel
 in the same cycle, a pool flag that ignores the pick of its own cycle, and a
-pool count raised by reserved grants as well.
+pool count raised by reserved grants as well. A fourth, a stage that clears
+only the used class's flag of a channel granted while it works on another,
+fails ``reserved_first_flags`` in the base case at step 9.
 
 The same properties, and the environment rules as assumptions, are written as
 concurrent assertions in the property module outside ``FORMAL``.
@@ -427,7 +440,8 @@ pool. An assumption that fires fails the run as an assertion does, and a seed
 whose run makes no pool grant, no tunnel grant or no flush, or never finds
 the pool full, also fails. Each seed makes 3,300 to 4,300 stream grants, 560
 to 1,270 of them on pool credit, and 55 to 80 flushes. The first fault listed
-above fires ``reserved_flags_sound`` within 20 cycles on every seed.
+above fires ``reserved_flags_sound`` within 25 cycles on every seed, and the
+fourth fires ``reserved_first_flags`` within 220 cycles on every seed.
 
 The proof leaves out the picker and the output stage of ``bl_sched``
 (a granted segment goes straight onto the wire, and a flush clears it), the
@@ -444,9 +458,10 @@ The paths that set the clock are these:
   picker, the one-hot descriptor select and ``o_desc_pop``.
 * The stage: the one-hot select, a 4-bit and a 7-bit increment and
   subtraction and a comparison, into the flags.
-* The first charge of a visit: the rate and carry select and a 14-bit
-  three-operand subtraction. The continue decision uses a separate 14-bit
-  subtraction from registers, so the rate select stays off the pick path.
+* The deficit: the rate and table select, the 14-bit clamp of the kept
+  deficit and the shared 14-bit adder, into the table and the deficit flag.
+  The picker reads only the registered deficit flags, so the adder stays off
+  the pick path.
 
 The rate registers, the channel table, the output entries and the tunnel
 data register load through ``bl_clock_gate``. The reset and flush clear of
@@ -460,22 +475,26 @@ write value rather than inside each gated register.
      - first version
      - first rework
      - second rework
+     - register read of ``RATE``
      - now
    * - generic cells (``make cells``)
      - 9,385
      - 5,042
      - 5,012
      - 5,052
+     - 5,269
    * - ASAP7 cells (``make cells MAP=asap7``)
      - 9,102 (full ``make synth``)
      - 4,494
      - 4,126
      - 4,484
+     - 4,548
    * - flip-flops
      - 1,245
      - 785
      - 785
      - 798
+     - 934
 
 The ASAP7 count of the unit alone is sensitive to small recodings. With the
 clear of the channel table and of the rate registers moved into or out of the
@@ -483,23 +502,25 @@ gated registers, one or both at a time, it ranged from 4,126 to 4,617, while
 the generic count was 5,012 with both clears inside and with both outside.
 Differences of a few hundred ASAP7 cells between versions are therefore not
 significant. The one robust change since the first rework is that 40 bits of
-tunnel data no longer pass through a select. The last column adds the register
-read of ``RATE``, which costs the 13-bit strobe merge and the 13-bit register
-of the old rate here and removes a 16-way select of 208 bits from
-``bl_tunnel_regs`` (2,869 to 2,448 generic cells there). Its ASAP7 rise here
-is within the swing described above, as the generic count shows. The unit
-stays above the 2,000 cells planned for it. The flip-flops that the ports and
-the protocol need set the floor: 208 rate bits, 88 tunnel data bits, 272
-channel table bits (4-bit reserved and 7-bit pool counts and the 6-bit carry
-of 16 channels), 48 output stage bits and 32 credit flags. Without the carry,
-which is what makes the scheduler deficit round-robin rather than weighted
-round-robin, the unit would be about 240 cells smaller.
+tunnel data no longer pass through a select. The register read of ``RATE``
+costs the 13-bit strobe merge and the 13-bit register of the old rate here
+and removes a 16-way select of 208 bits from ``bl_tunnel_regs`` (2,869 to
+2,448 generic cells there). The time-refilled deficits of the last column
+replace the 6-bit carry of each channel by a 14-bit deficit and add 16
+deficit flags and the 8-bit period, and they remove the visit budget and
+pointers. The unit stays above the 2,000 cells planned for it. The
+flip-flops that the ports and the protocol need set the floor: 208 rate bits,
+88 tunnel data bits, 400 channel table bits (4-bit reserved and 7-bit pool
+counts and the 14-bit deficit of 16 channels), 48 output stage bits and 48
+credit and deficit flags.
 
 OpenSTA was run on a netlist of the first rework, from the stock synthesis
 step on the unit alone, at the slow corner (RVT, SS) with ideal clocks and
 the project's port delays of 1,000 ps. It was not run again after the shared
-clear, which adds one gate to the end of the first path below, and the
-narrower tunnel select, which lies on none of them.
+clear, which adds one gate to the end of the first path below, the
+narrower tunnel select, which lies on none of them, and the time-refilled
+deficits, which put the deficit clamp and adder behind the rate select where
+the visit's three-operand subtraction was.
 
 .. list-table:: Pre-layout timing at 2,500 ps
    :header-rows: 1

@@ -5,8 +5,7 @@ module bl_sched_credit_props (
   // grants as bl_sched makes them
   input logic                             i_pick,
   input logic                             i_pick_channel,
-  input logic                             i_pick_rated,
-  input logic                             i_pick_visit,
+  input logic                             i_pick_charged,
   input logic [bl_pkg::SEG_LEN_WIDTH-1:0] i_pick_length,
   input logic                             i_tun_req_pick,
   input logic                             i_tun_rsp_pick,
@@ -101,11 +100,10 @@ module bl_sched_credit_props (
   logic tun_rsp_ok;
   logic pick_pool;
   logic stage_write_go;
-  logic stage_channel;
   logic [CHANNELS-1:0] stage_onehot;
   logic stage_busy;
-  logic stage_scan_due;
-  logic stage_budget_ok;
+  logic stage_step_due;
+  logic [CHANNELS-1:0] stage_positive;
 
   // the class rule of bl_sched: reserved credit first, then pool under the cap
   assign pick_pool = !reserved_ok[i_pick_channel];
@@ -122,23 +120,21 @@ module bl_sched_credit_props (
     .i_grant_channel(i_pick_channel),
     .i_grant_onehot (CHANNELS'(i_pick) << i_pick_channel),
     .i_grant_pool   (pick_pool),
-    .i_grant_rated  (i_pick_rated),
-    .i_grant_visit  (i_pick_visit),
+    .i_grant_charged(i_pick_charged),
     .i_grant_length (i_pick_length),
     .i_desc_valid   (i_desc_valid),
     .i_write_wait   (i_write_wait),
     .i_write_channel(i_write_channel),
     .o_write_go     (stage_write_go),
-    .o_channel      (stage_channel),
     .o_onehot       (stage_onehot),
     .o_busy         (stage_busy),
-    .o_scan_due     (stage_scan_due),
+    .o_step_due     (stage_step_due),
     .i_rate         (i_rate),
     .i_peer_credit  (peer_credit),
     .i_peer_limits  (peer_limits),
     .o_reserved_ok  (reserved_ok),
     .o_cap_ok       (cap_ok),
-    .o_budget_ok    (stage_budget_ok)
+    .o_positive     (stage_positive)
   );
 
   bl_sched_pool #(
@@ -160,8 +156,7 @@ module bl_sched_credit_props (
   );
 
   logic outputs_unused;
-  assign outputs_unused = ^{stage_write_go, stage_channel, stage_onehot, stage_busy, stage_scan_due,
-                            stage_budget_ok};
+  assign outputs_unused = ^{stage_write_go, stage_busy, stage_step_due};
 
   // class of this cycle's grant
   logic granted;
@@ -264,6 +259,9 @@ module bl_sched_credit_props (
   logic [POOL_WIDTH-1:0] pool_pending;
   logic [  CHANNELS-1:0] reserved_sound;
   logic [  CHANNELS-1:0] cap_sound;
+  logic [CHANNELS-1:0][RESERVED_WIDTH-1:0] seen_r;
+  logic [CHANNELS-1:0][RESERVED_WIDTH-1:0] used_seen;
+  logic [  CHANNELS-1:0] reserved_first;
 
   assign pool_limit = (pool_r > 8'(2 ** POOL_WIDTH - 1)) ? '1 : POOL_WIDTH'(pool_r);
   assign pool_estimate = u_pool.sent_r - u_pool.returned_r;
@@ -274,6 +272,26 @@ module bl_sched_credit_props (
     for (int c = 0; c < CHANNELS; c++) begin
       reserved_sound[c] = !reserved_ok[c] || used_reserved[c] < reserve_r[c];
       cap_sound[c] = !cap_ok[c] || 8'(used_pool[c]) < pool_cap_r;
+    end
+  end
+
+  // returned reserved credit as the stage last saw it
+  always_ff @(posedge i_clk) begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (!i_rst_n || i_flush) begin
+        seen_r[c] <= '0;
+      end else if (stage_onehot[c]) begin
+        seen_r[c] <= returned_r[c][RESERVED_WIDTH-1:0];
+      end
+    end
+  end
+
+  // a channel falls back on pool credit only when its reserved credit is spent
+  // as far as the stage has seen the returns
+  always_comb begin
+    for (int c = 0; c < CHANNELS; c++) begin
+      used_seen[c] = used_reserved[c] + returned_r[c][RESERVED_WIDTH-1:0] - seen_r[c];
+      reserved_first[c] = reserved_ok[c] || !cap_ok[c] || used_seen[c] >= reserve_r[c];
     end
   end
 
@@ -288,7 +306,7 @@ module bl_sched_credit_props (
       && (!granted || (started_r && i_link_active && !i_flush))
       && (!i_pick || reserved_ok[i_pick_channel] || (cap_ok[i_pick_channel] && pool_ok))
       && (!i_tun_req_pick || tun_req_ok) && (!i_tun_rsp_pick || tun_rsp_ok)
-      && (!i_pick_visit || (i_pick && i_pick_rated));
+      && (!i_pick_charged || (i_pick && stage_positive[i_pick_channel]));
 
 `ifdef FORMAL
   always_comb begin
@@ -316,6 +334,7 @@ module bl_sched_credit_props (
       assert (u_pool.sent_r == sent_pool_total);
       assert (reserved_sound == '1);
       assert (cap_sound == '1);
+      assert (reserved_first == '1);
       assert (!tun_req_ok || used_req < req_depth_r);
       assert (!tun_rsp_ok || used_rsp < rsp_depth_r);
       assert (!pool_ok || pool_estimate < pool_limit);
@@ -368,6 +387,8 @@ module bl_sched_credit_props (
   assert property (@(posedge i_clk) started_r |-> reserved_sound == '1);
   cap_flags_sound :
   assert property (@(posedge i_clk) started_r |-> cap_sound == '1);
+  reserved_first_flags :
+  assert property (@(posedge i_clk) started_r |-> reserved_first == '1);
   request_flag_sound :
   assert property (@(posedge i_clk) started_r && tun_req_ok |-> used_req < req_depth_r);
   response_flag_sound :

@@ -7,8 +7,7 @@ module tb_sched_credit;
   logic global_clk;
   logic pick;
   logic pick_channel;
-  logic pick_rated;
-  logic pick_visit;
+  logic pick_charged;
   logic [SEG_LEN_WIDTH-1:0] pick_length;
   logic tun_req_pick;
   logic tun_rsp_pick;
@@ -32,8 +31,7 @@ module tb_sched_credit;
     .i_global_clk   (global_clk),
     .i_pick         (pick),
     .i_pick_channel (pick_channel),
-    .i_pick_rated   (pick_rated),
-    .i_pick_visit   (pick_visit),
+    .i_pick_charged (pick_charged),
     .i_pick_length  (pick_length),
     .i_tun_req_pick (tun_req_pick),
     .i_tun_rsp_pick (tun_rsp_pick),
@@ -105,14 +103,13 @@ module tb_sched_credit;
     end else if (active && chance(70)) begin
       pick = channel_ok;
     end
-    pick_rated = 1'($urandom);
-    pick_visit = pick && pick_rated && chance(30);
+    pick_charged = pick && u_props.stage_positive[pick_channel] && chance(70);
     pick_length = SEG_LEN_WIDTH'($urandom % (SEG_MAX_BYTES + 1));
 
     desc_valid = 2'($urandom);
     write_wait = chance(5);
     write_channel = 1'($urandom);
-    rate = RATE_WIDTH'($urandom);
+    rate = RATE_WIDTH'($urandom % (RATE_CAP + 1));
 
     // phases of slow credit return fill the pool
     if (chance(2)) begin

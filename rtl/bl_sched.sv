@@ -69,9 +69,8 @@ module bl_sched #(
     PICK_DISCARD    = 3'd1,
     PICK_TUNNEL_REQ = 3'd2,
     PICK_TUNNEL_RSP = 3'd3,
-    PICK_CONTINUE   = 3'd4,
-    PICK_VISIT      = 3'd5,
-    PICK_ZERO       = 3'd6
+    PICK_DEFICIT    = 3'd4,
+    PICK_SPARE      = 3'd5
   } pick_e;
 
   // rates and stage
@@ -79,14 +78,13 @@ module bl_sched #(
   logic write_wait;
   logic write_go;
   logic [CHANNEL_WIDTH-1:0] write_channel;
-  logic [CHANNEL_WIDTH-1:0] stage_channel;
   logic [NUM_CHANNELS-1:0] stage_onehot;
   logic [RATE_WIDTH-1:0] stage_rate;
   logic stage_busy;
-  logic scan_due;
+  logic step_due;
   logic [NUM_CHANNELS-1:0] reserved_ok;
   logic [NUM_CHANNELS-1:0] cap_ok;
-  logic budget_ok;
+  logic [NUM_CHANNELS-1:0] positive;
   logic pool_ok;
   logic tun_req_ok;
   logic tun_rsp_ok;
@@ -97,20 +95,14 @@ module bl_sched #(
   logic [NUM_CHANNELS-1:0] discard_request;
   logic [NUM_CHANNELS-1:0] credit_ok;
   logic [NUM_CHANNELS-1:0] eligible;
-  logic [NUM_CHANNELS-1:0] rated_eligible;
-  logic [NUM_CHANNELS-1:0] zero_eligible;
+  logic [NUM_CHANNELS-1:0] deficit_eligible;
   logic any_discard;
-  logic any_rated;
-  logic any_zero;
+  logic any_deficit;
+  logic any_eligible;
 
-  // visit state
-  logic [CHANNEL_WIDTH-1:0] current_r;
-  logic [CHANNEL_WIDTH-1:0] other_last_r;
-  logic [NUM_CHANNELS-1:0] current_onehot;
-  logic in_visit_r;
-  logic pending_r;
-  logic continue_ok;
-  logic visit_over;
+  // round-robin pointers of the two classes
+  logic [CHANNEL_WIDTH-1:0] deficit_last_r;
+  logic [CHANNEL_WIDTH-1:0] spare_last_r;
 
   // pick
   logic [NUM_CHANNELS-1:0] pick_request;
@@ -127,7 +119,7 @@ module bl_sched #(
   pick_e pick_choice;
   pick_e pick_kind;
   logic credited_pick;
-  logic rated_pick;
+  logic charged_pick;
   logic use_pool;
   logic [NUM_CHANNELS-1:0] chosen_onehot;
   logic [CHANNEL_WIDTH-1:0] chosen_index;
@@ -197,23 +189,21 @@ module bl_sched #(
     .i_grant_channel(chosen_index),
     .i_grant_onehot (chosen_onehot & {NUM_CHANNELS{credited_pick}}),
     .i_grant_pool   (use_pool),
-    .i_grant_rated  (rated_pick),
-    .i_grant_visit  (pick_kind == PICK_VISIT),
+    .i_grant_charged(charged_pick),
     .i_grant_length (chosen_desc.length),
     .i_desc_valid   (i_desc_valid),
     .i_write_wait   (write_wait),
     .i_write_channel(write_channel),
     .o_write_go     (write_go),
-    .o_channel      (stage_channel),
     .o_onehot       (stage_onehot),
     .o_busy         (stage_busy),
-    .o_scan_due     (scan_due),
+    .o_step_due     (step_due),
     .i_rate         (stage_rate),
     .i_peer_credit  (i_peer_credit),
     .i_peer_limits  (i_peer_limits),
     .o_reserved_ok  (reserved_ok),
     .o_cap_ok       (cap_ok),
-    .o_budget_ok    (budget_ok)
+    .o_positive     (positive)
   );
 
   bl_sched_pool #(
@@ -244,21 +234,15 @@ module bl_sched #(
   assign discard_request = i_desc_valid & discard_r & ~head_sop;
   assign credit_ok = reserved_ok | (cap_ok & {NUM_CHANNELS{pool_ok}});
   assign eligible = i_desc_valid & ~discard_r & credit_ok;
-  assign rated_eligible = eligible & rated;
-  assign zero_eligible = eligible & ~rated;
+  assign deficit_eligible = eligible & rated & positive;
   assign any_discard = |discard_request;
-  assign any_rated = |rated_eligible;
-  assign any_zero = |zero_eligible;
+  assign any_deficit = |deficit_eligible;
+  assign any_eligible = |eligible;
 
-  // a visit waits one cycle after its first grant for the budget, and after a
-  // grant that the stage could not book at once
-  assign current_onehot = NUM_CHANNELS'(1) << current_r;
-  assign continue_ok = in_visit_r && !pending_r && budget_ok && |(rated_eligible & current_onehot);
-  assign visit_over = in_visit_r && !pending_r && !continue_ok;
-
-  // one rotating picker, shared by discards, new visits and rate-zero channels
-  assign pick_request = any_discard ? discard_request : (any_rated ? rated_eligible : zero_eligible);
-  assign pick_last = (any_discard || !any_rated) ? other_last_r : current_r;
+  // one rotating picker, shared by discards and both classes, with discards
+  // on the pointer of the uncharged class
+  assign pick_request = any_discard ? discard_request : (any_deficit ? deficit_eligible : eligible);
+  assign pick_last = (any_discard || !any_deficit) ? spare_last_r : deficit_last_r;
 
   bl_sched_rr_pick #(
     .WIDTH(NUM_CHANNELS)
@@ -275,9 +259,9 @@ module bl_sched #(
   assign tun_req_go = tunnel_open && i_tun_req_valid && tun_req_ok;
   assign tun_rsp_go = tunnel_open && i_tun_rsp_valid && tun_rsp_ok;
 
-  // the stage must be free for a waiting rate write or scan step
+  // the stage must be free for a waiting rate write, refill or scan step
   assign can_pick = !valid1_r && !i_flush;
-  assign stream_inhibit = stage_busy && (write_wait || scan_due);
+  assign stream_inhibit = stage_busy && (write_wait || step_due);
 
   always_comb begin
     pick_choice = PICK_NONE;
@@ -288,14 +272,12 @@ module bl_sched #(
         pick_choice = PICK_TUNNEL_RSP;
       end else if (tun_req_go) begin
         pick_choice = PICK_TUNNEL_REQ;
-      end else if (stream_inhibit || pending_r) begin
+      end else if (stream_inhibit) begin
         pick_choice = PICK_NONE;
-      end else if (continue_ok) begin
-        pick_choice = PICK_CONTINUE;
-      end else if (any_rated) begin
-        pick_choice = PICK_VISIT;
-      end else if (any_zero) begin
-        pick_choice = PICK_ZERO;
+      end else if (any_deficit) begin
+        pick_choice = PICK_DEFICIT;
+      end else if (any_eligible) begin
+        pick_choice = PICK_SPARE;
       end
     end
   end
@@ -303,23 +285,16 @@ module bl_sched #(
   // the link gate comes last to keep i_link_active off the picker path
   assign pick_kind = (pick_choice == PICK_DISCARD || i_link_active) ? pick_choice : PICK_NONE;
 
-  assign rated_pick = (pick_kind == PICK_CONTINUE) || (pick_kind == PICK_VISIT);
-  assign credited_pick = rated_pick || (pick_kind == PICK_ZERO);
+  assign charged_pick = pick_kind == PICK_DEFICIT;
+  assign credited_pick = charged_pick || (pick_kind == PICK_SPARE);
 
   always_comb begin
     chosen_onehot = '0;
     chosen_index  = '0;
-    case (pick_kind)
-      PICK_DISCARD, PICK_VISIT, PICK_ZERO: begin
-        chosen_onehot = pick_onehot;
-        chosen_index  = pick_index;
-      end
-      PICK_CONTINUE: begin
-        chosen_onehot = current_onehot;
-        chosen_index  = current_r;
-      end
-      default: ;
-    endcase
+    if (credited_pick || pick_kind == PICK_DISCARD) begin
+      chosen_onehot = pick_onehot;
+      chosen_index  = pick_index;
+    end
   end
 
   always_comb begin
@@ -364,25 +339,18 @@ module bl_sched #(
     end
   end
 
-  // visit and pointer state
+  // pointer state
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
-      current_r <= '0;
-      other_last_r <= '0;
-      in_visit_r <= 1'b0;
-      pending_r <= 1'b0;
+      deficit_last_r <= '0;
+      spare_last_r <= '0;
       prefer_req_r <= 1'b0;
     end else begin
-      pending_r <= (pick_kind == PICK_VISIT)
-          || (pick_kind == PICK_CONTINUE && stage_channel != current_r);
-      if (pick_kind == PICK_VISIT) begin
-        current_r  <= chosen_index;
-        in_visit_r <= 1'b1;
-      end else if (pick_kind == PICK_ZERO || visit_over) begin
-        in_visit_r <= 1'b0;
+      if (charged_pick) begin
+        deficit_last_r <= chosen_index;
       end
-      if (pick_kind == PICK_ZERO || pick_kind == PICK_DISCARD) begin
-        other_last_r <= chosen_index;
+      if (pick_kind == PICK_SPARE || pick_kind == PICK_DISCARD) begin
+        spare_last_r <= chosen_index;
       end
       if (pick_kind == PICK_TUNNEL_REQ) begin
         prefer_req_r <= 1'b0;
@@ -638,11 +606,11 @@ module bl_sched #(
   a_discard_open :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     pick_kind == PICK_DISCARD |-> !chosen_desc.sop);
-  a_pending_visit :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) pending_r |-> in_visit_r);
-  a_continue_current :
+  a_charged_rated :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) charged_pick |-> rated[chosen_index]);
+  a_spare_class :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    pick_kind == PICK_CONTINUE |-> in_visit_r && rated[current_r]);
+    pick_kind == PICK_SPARE |-> (deficit_eligible == '0));
 
   // output stage
   logic check_hold_r;

@@ -12,8 +12,7 @@ module bl_sched_stage #(
   input logic [        CHANNEL_WIDTH-1:0] i_grant_channel,
   input logic [         NUM_CHANNELS-1:0] i_grant_onehot,
   input logic                             i_grant_pool,
-  input logic                             i_grant_rated,
-  input logic                             i_grant_visit,
+  input logic                             i_grant_charged,
   input logic [bl_pkg::SEG_LEN_WIDTH-1:0] i_grant_length,
   input logic [         NUM_CHANNELS-1:0] i_desc_valid,
 
@@ -21,10 +20,9 @@ module bl_sched_stage #(
   input  logic [CHANNEL_WIDTH-1:0] i_write_channel,
   output logic                     o_write_go,
 
-  output logic [     CHANNEL_WIDTH-1:0] o_channel,
   output logic [      NUM_CHANNELS-1:0] o_onehot,
   output logic                          o_busy,
-  output logic                          o_scan_due,
+  output logic                          o_step_due,
   input  logic [bl_pkg::RATE_WIDTH-1:0] i_rate,
 
   input bl_pkg::credit_vec_t i_peer_credit,
@@ -32,33 +30,44 @@ module bl_sched_stage #(
 
   output logic [NUM_CHANNELS-1:0] o_reserved_ok,
   output logic [NUM_CHANNELS-1:0] o_cap_ok,
-  output logic                    o_budget_ok
+  output logic [NUM_CHANNELS-1:0] o_positive
 );
 
   import bl_pkg::*;
 
   localparam int unsigned RESERVED_WIDTH = RESERVE_WIDTH;
   localparam int unsigned POOL_WIDTH = $clog2(RX_SLOTS);
-  localparam int unsigned BUDGET_WIDTH = RATE_WIDTH + 1;
-  localparam int unsigned CARRY_WIDTH = $clog2(SEG_MAX_BYTES + SEG_HDR_BYTES + 1);
+  localparam int unsigned DEFICIT_WIDTH = RATE_WIDTH + 1;
+  localparam int unsigned WIRE_MAX = SEG_MAX_BYTES + SEG_HDR_BYTES;
+  localparam int unsigned PERIOD_WIDTH = 8;
+  localparam int unsigned SLOT_WIDTH = PERIOD_WIDTH - $clog2(MAX_CHANNELS);
   localparam int unsigned SCAN_WAIT = 8;
   localparam int unsigned WAIT_WIDTH = $clog2(SCAN_WAIT);
   localparam logic [POOL_WIDTH-1:0] POOL_MAX = '1;
-  localparam logic [CARRY_WIDTH-1:0] CARRY_MAX = '1;
+  localparam logic signed [DEFICIT_WIDTH-1:0] DEFICIT_KEEP = DEFICIT_WIDTH'(WIRE_MAX);
+  localparam logic signed [DEFICIT_WIDTH-1:0] DEFICIT_LOW = -DEFICIT_WIDTH'(WIRE_MAX - 1);
+  localparam logic signed [DEFICIT_WIDTH-1:0] DEFICIT_HIGH = DEFICIT_WIDTH'(RATE_CAP + WIRE_MAX);
 
   typedef struct packed {
     logic [RESERVED_WIDTH-1:0] sent_reserved;
     logic [POOL_WIDTH-1:0] sent_pool;
-    logic [CARRY_WIDTH-1:0] carry;
+    logic [DEFICIT_WIDTH-1:0] deficit;
   } entry_t;
 
   // grant of the previous cycle
   logic grant_r;
   logic [CHANNEL_WIDTH-1:0] channel_r;
   logic pool_r;
-  logic rated_r;
-  logic visit_r;
+  logic charged_r;
   logic [SEG_LEN_WIDTH-1:0] length_r;
+
+  // refill slots, one channel every 16 cycles of the 256-cycle period
+  logic [PERIOD_WIDTH-1:0] period_r;
+  logic [PERIOD_WIDTH-SLOT_WIDTH-1:0] slot;
+  logic refill_due;
+  logic refill_wait_r;
+  logic refill_urgent;
+  logic refill_step;
 
   // channel choice
   logic [CHANNEL_WIDTH-1:0] scan_r;
@@ -90,43 +99,65 @@ module bl_sched_stage #(
   logic [NUM_CHANNELS-1:0] reserved_ok_r;
   logic [NUM_CHANNELS-1:0] cap_ok_r;
 
-  // visit budget
+  // deficit
   logic charge;
-  logic [BUDGET_WIDTH-1:0] budget_r;
-  logic [BUDGET_WIDTH-1:0] budget_first;
-  logic [BUDGET_WIDTH-1:0] budget_run;
-  logic [BUDGET_WIDTH-1:0] budget_nxt;
-  logic [BUDGET_WIDTH-1:0] overdraw;
-  logic [CARRY_WIDTH-1:0] carry_nxt;
+  logic signed [DEFICIT_WIDTH-1:0] deficit;
+  logic signed [DEFICIT_WIDTH-1:0] kept;
+  logic signed [DEFICIT_WIDTH-1:0] addend_a;
+  logic signed [DEFICIT_WIDTH-1:0] addend_b;
+  logic signed [DEFICIT_WIDTH-1:0] deficit_nxt;
+  logic positive_nxt;
+  logic [NUM_CHANNELS-1:0] positive_r;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush) begin
       grant_r <= 1'b0;
       channel_r <= '0;
       pool_r <= 1'b0;
-      rated_r <= 1'b0;
-      visit_r <= 1'b0;
+      charged_r <= 1'b0;
       length_r <= '0;
     end else begin
       grant_r <= i_grant;
       if (i_grant) begin
         channel_r <= i_grant_channel;
         pool_r <= i_grant_pool;
-        rated_r <= i_grant_rated;
-        visit_r <= i_grant_visit;
+        charged_r <= i_grant_charged;
         length_r <= i_grant_length;
       end
     end
   end
 
-  // the last grant is booked first, a waiting rate write next, then the stage
-  // follows the last channel while it has segments and otherwise scans
+  // a refill takes a free stage cycle and stops stream picks only from the
+  // middle of its 16-cycle slot, so the slot number still names its channel
+  // when the stage gets to it
+  assign slot = period_r[PERIOD_WIDTH-1:SLOT_WIDTH];
+  assign refill_urgent = refill_wait_r && period_r[SLOT_WIDTH-1];
+  assign refill_due = period_r[SLOT_WIDTH-1:0] == '0 && 32'(slot) < NUM_CHANNELS;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      period_r <= '0;
+      refill_wait_r <= 1'b0;
+    end else begin
+      period_r <= period_r + PERIOD_WIDTH'(1);
+      if (refill_due) begin
+        refill_wait_r <= 1'b1;
+      end else if (refill_step) begin
+        refill_wait_r <= 1'b0;
+      end
+    end
+  end
+
+  // the last grant is booked first, then a waiting rate write, then the stage
+  // follows the last channel while it has segments, unless a scan step or a
+  // refill is overdue, then refills and otherwise scans
   assign scan_due = wait_r == WAIT_WIDTH'(SCAN_WAIT - 1);
-  assign follow   = i_desc_valid[channel_r] && !scan_due;
+  assign follow   = i_desc_valid[channel_r] && !scan_due && !refill_urgent;
 
   always_comb begin
-    o_write_go = 1'b0;
-    scan_step  = 1'b0;
+    o_write_go  = 1'b0;
+    refill_step = 1'b0;
+    scan_step   = 1'b0;
     if (grant_r) begin
       index = channel_r;
     end else if (i_write_wait) begin
@@ -134,6 +165,9 @@ module bl_sched_stage #(
       o_write_go = 1'b1;
     end else if (follow) begin
       index = channel_r;
+    end else if (refill_wait_r) begin
+      index = CHANNEL_WIDTH'(slot);
+      refill_step = 1'b1;
     end else begin
       index = scan_r;
       scan_step = 1'b1;
@@ -154,10 +188,9 @@ module bl_sched_stage #(
     end
   end
 
-  assign o_channel  = index;
   assign o_onehot   = index_onehot;
   assign o_busy     = grant_r;
-  assign o_scan_due = scan_due;
+  assign o_step_due = scan_due || refill_urgent;
 
   // credit left in the selected channel's two classes
   always_comb begin
@@ -183,7 +216,7 @@ module bl_sched_stage #(
     entry_nxt = entry;
     entry_nxt.sent_reserved = entry.sent_reserved + RESERVED_WIDTH'(grant_r && !pool_r);
     entry_nxt.sent_pool = entry.sent_pool + POOL_WIDTH'(grant_r && pool_r);
-    entry_nxt.carry = carry_nxt;
+    entry_nxt.deficit = deficit_nxt;
   end
 
   assign used_reserved = entry_nxt.sent_reserved - returned_reserved;
@@ -198,7 +231,8 @@ module bl_sched_stage #(
   assign reserved_nxt = (same_grant && !i_grant_pool) ? reserved_two : reserved_one;
   assign cap_nxt = (same_grant && i_grant_pool) ? cap_two : cap_one;
 
-  // flags of other granted channels drop until the stage books them
+  // both flags of another granted channel drop until the stage books it, so
+  // its next grant cannot fall back on pool credit while reserved credit is free
   always_ff @(posedge i_clk) begin
     if (!i_rst_n || i_flush || !i_link_active) begin
       reserved_ok_r <= '0;
@@ -209,11 +243,8 @@ module bl_sched_stage #(
           reserved_ok_r[c] <= reserved_nxt;
           cap_ok_r[c] <= cap_nxt;
         end else if (i_grant_onehot[c]) begin
-          if (i_grant_pool) begin
-            cap_ok_r[c] <= 1'b0;
-          end else begin
-            reserved_ok_r[c] <= 1'b0;
-          end
+          reserved_ok_r[c] <= 1'b0;
+          cap_ok_r[c] <= 1'b0;
         end
       end
     end
@@ -222,42 +253,44 @@ module bl_sched_stage #(
   assign o_reserved_ok = reserved_ok_r;
   assign o_cap_ok = cap_ok_r;
 
-  // the first charge of a visit adds the quantum less the carried overdraw, and
-  // later charges have their own subtractor to keep the rate read off the path
-  // to the continue decision
-  assign charge = grant_r && rated_r;
-  assign budget_first = BUDGET_WIDTH'(i_rate) - BUDGET_WIDTH'(entry.carry) - BUDGET_WIDTH'(length_r)
-      - BUDGET_WIDTH'(SEG_HDR_BYTES);
-  assign budget_run = budget_r - BUDGET_WIDTH'(length_r) - BUDGET_WIDTH'(SEG_HDR_BYTES);
-  assign budget_nxt = visit_r ? budget_first : budget_run;
-  assign overdraw = BUDGET_WIDTH'(0) - budget_nxt;
+  // one adder refills the deficit with the rate, keeping at most one segment's
+  // wire bytes of the old deficit, or charges a booked grant its wire bytes
+  assign charge = grant_r && charged_r;
+  assign deficit = entry.deficit;
+  assign kept = (deficit > DEFICIT_KEEP) ? DEFICIT_KEEP : deficit;
+  assign addend_a = refill_step ? DEFICIT_WIDTH'(i_rate) : deficit;
 
   always_comb begin
-    carry_nxt = entry.carry;
-    if (charge) begin
-      if (!budget_nxt[BUDGET_WIDTH-1]) begin
-        carry_nxt = '0;
-      end else if (overdraw > BUDGET_WIDTH'(CARRY_MAX)) begin
-        carry_nxt = CARRY_MAX;
-      end else begin
-        carry_nxt = CARRY_WIDTH'(overdraw);
+    addend_b = '0;
+    if (refill_step) begin
+      addend_b = kept;
+    end else if (charge) begin
+      addend_b = -(DEFICIT_WIDTH'(length_r) + DEFICIT_WIDTH'(SEG_HDR_BYTES));
+    end
+  end
+
+  assign deficit_nxt = addend_a + addend_b;
+
+  // a charged grant of the same channel in this cycle may take up to one
+  // segment's wire bytes more
+  assign positive_nxt = (same_grant && i_grant_charged) ? deficit_nxt > DEFICIT_KEEP : deficit_nxt > 0;
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || i_flush) begin
+      positive_r <= '0;
+    end else begin
+      for (int c = 0; c < NUM_CHANNELS; c++) begin
+        if (index_onehot[c]) begin
+          positive_r[c] <= positive_nxt;
+        end
       end
     end
   end
 
-  always_ff @(posedge i_clk) begin
-    if (!i_rst_n || i_flush) begin
-      budget_r <= '0;
-    end else if (charge) begin
-      budget_r <= budget_nxt;
-    end
-  end
+  assign o_positive = positive_r;
 
-  // the charge of the last grant counts, so a visit overdraws by at most one segment
-  assign o_budget_ok = charge ? !budget_run[BUDGET_WIDTH-1] : !budget_r[BUDGET_WIDTH-1];
-
-  // channel table, written only for the booked grant and cleared through the
-  // shared write value
+  // channel table, written only for the booked grant and the refill and
+  // cleared through the shared write value
   assign entry_write = (!i_rst_n || i_flush) ? '0 : entry_nxt;
 
   for (genvar c = 0; c < NUM_CHANNELS; c++) begin : g_table
@@ -265,7 +298,8 @@ module bl_sched_stage #(
     logic   gate_en;
     entry_t value_r;
 
-    assign gate_en = !i_rst_n || i_flush || (grant_r && channel_r == CHANNEL_WIDTH'(c));
+    assign gate_en = !i_rst_n || i_flush || (grant_r && channel_r == CHANNEL_WIDTH'(c))
+        || (refill_step && slot == $bits(slot)'(c));
 
     bl_clock_gate u_gate (
       .i_clk    (i_clk),
@@ -301,12 +335,19 @@ module bl_sched_stage #(
     i_grant |-> i_grant_onehot == (NUM_CHANNELS'(1) << i_grant_channel));
   a_no_grant :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) !i_grant |-> i_grant_onehot == '0);
-  a_visit_rated :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) i_grant_visit |-> i_grant && i_grant_rated);
+  a_charged_positive :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    i_grant && i_grant_charged |-> positive_r[i_grant_channel]);
   a_table_write :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) grant_r |-> index == channel_r);
   a_scan_served :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) scan_due && !grant_r |-> scan_step || o_write_go);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    scan_due && !grant_r |-> scan_step || o_write_go || refill_step);
+  a_refill_served :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) refill_due |-> !refill_wait_r);
+  a_deficit_range :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
+    charge || refill_step |-> deficit_nxt >= DEFICIT_LOW && deficit_nxt <= DEFICIT_HIGH);
 `endif
 
 endmodule
