@@ -29,13 +29,18 @@ all: lint test elab
 # everything CI runs, in order
 ci: lint elab formal coverage mutants
 
+# one Verilator and one slang run per build with that build's options, each
+# failing on any warning (slang takes the options as -G NAME=VALUE)
+define lint_build
+	@echo "lint verilator $(strip $(1) $(GEN_$(1)))"
+	$(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module bl_d2d $(GEN_$(1))
+	@echo "lint slang $(strip $(1) $(GEN_$(1)))"
+	slang -q -Werror --top bl_d2d -F $(RTL_F) $(subst -G,-G ,$(GEN_$(1)))
+
+endef
+
 lint:
-	@set -e; for b in $(BUILDS); do \
-	  echo "lint verilator $$b"; \
-	  $(VERILATOR) --lint-only -Wall $(VLT) -F $(RTL_F) --top-module bl_d2d $(GEN_$$b); \
-	  echo "lint slang $$b"; \
-	  slang -q --top bl_d2d -F $(RTL_F) $$(echo "$(GEN_$$b)" | sed 's/-G/-G /g'); \
-	done
+	$(foreach b,$(BUILDS),$(call lint_build,$(b)))
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -570,7 +570,7 @@ module bl_flit_tx #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
       $onehot0({send_init, send_data, send_replay, send_time, send_ack}));
   time_only_when_built :
-  assert property (@(posedge i_clk) disable iff (!i_rst_n) send_time |-> TIME_EN);
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) TIME_EN || !send_time);
   debt_limit :
   assert property (@(posedge i_clk) disable iff (!i_rst_n) debt_r <= 2'd1);
   debt_after_flit_sent :
