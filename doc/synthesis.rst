@@ -90,11 +90,13 @@ registers the port in the same clock domain.
      - 1000
    * - ``set_output_delay -min``
      - all outputs
-     - 20
+     - -20
 
 The maximum delays leave 40% of the period to the neighbour on each side. The
-minimum delays are the fastest clock-to-q of a launching flop and the hold
-time of a capturing flop. The SDC contains no timing exception.
+minimum input delay is the fastest clock-to-q of a launching flop. The
+minimum output delay is minus the 20 ps hold time of a capturing flop, so
+every output must hold its value for 20 ps after the clock edge. The SDC
+contains no timing exception.
 
 Until placement the reset net ``i_rst_n`` is unbuffered, because the flow
 buffers high-fanout nets only during placement. The summary therefore
