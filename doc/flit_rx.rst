@@ -67,7 +67,8 @@ Every flit with a good CRC, whatever its kind or sequence number, pulses
 ``o_peer_credit`` of its class when the class is 0 to 33, and other classes
 are ignored. A good ACK flit loads all 34 counts from payload bytes 0 to 33
 and a good INIT flit from bytes 13 to 46. In those two kinds the vector wins
-over the header field, which the transmitter fills from the same counts. The
+over the header field, whose count can be one cycle older than the vector
+byte of the same class. The
 three sources of a count are selected one-hot, so a count costs one AND-OR
 cell per bit.
 

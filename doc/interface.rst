@@ -174,7 +174,8 @@ Reset
 While ``i_rst_n`` is low, and in the cycle it is sampled low, every ready and
 valid output is low: ``o_s_axis_tready``, ``o_m_axis_tvalid``,
 ``o_apb_pready``, all AXI4-Lite ready and valid outputs, ``o_phy_tx_valid``,
-``o_phy_train_req`` and ``o_phy_lp_req``. The first cycle after reset may
+``o_phy_train_req`` and ``o_phy_lp_req``. One cycle with ``i_rst_n`` sampled
+low is a full reset. The first cycle after reset may
 carry a transfer on any port, and it is accepted or refused by the normal
 rules. The PHY holds ``i_phy_train_done`` high on both sides only while both
 sides request training, so a reset of either instance retrains both and the
@@ -265,8 +266,11 @@ DATA flits carry segments and are the only sequenced and replayed kind.
 ACK flits carry the full credit vector: payload byte ``n`` is the cumulative
 freed count of class ``n`` for ``n`` from 0 to 33, and bytes 34 to 55 are
 zero. An ACK flit is sent when the header fields have news (a new ack, a NAK,
-a changed credit count) and no DATA flit is ready, and once every
-``ACK_REFRESH`` cycles (default 256) while the link is ACTIVE.
+a changed credit count) and no DATA flit is ready, and, while the link is
+ACTIVE, ``ACK_REFRESH`` + 2 cycles after the previous ACK flit started
+(``ACK_REFRESH`` default 256). In ACK and INIT flits the header's credit count
+can be one cycle older than the vector byte of the same class, and the
+receiver keeps the vector's.
 
 INIT flits carry the link bring-up state:
 
@@ -454,6 +458,9 @@ beat.
 A retrain (``i_phy_train_done`` falls, the replay limit is reached, or
 ``LINK_CTRL.RETRAIN``) returns to TRAIN and then INIT as resuming, and loses
 nothing: each side resumes sending from the peer's expected sequence number.
+An INIT or DATA flit whose last beat arrives within two cycles before a
+retrain cause may or may not take effect, and the exchange after the retrain
+loses nothing either way.
 
 Low-power idle (``LP_EN`` built and ``LP_CTRL.ENABLE`` set) is entered after
 ``LP_CTRL.DELAY`` cycles (default 256) in which the link was ACTIVE, every
@@ -462,7 +469,10 @@ credit counts as waiting. The adapter then raises ``o_phy_lp_req``, one cycle
 after the delay ends. It drops the request and returns to ACTIVE when any of
 those conditions stops holding, including received DATA, unsent ack or credit
 news, ingress data, a tunnel access, a due TIME flit or a fall of
-``i_phy_lp_ack``. Ingress keeps accepting throughout. A write to
+``i_phy_lp_ack``. Activity at the ports reaches the idle count one cycle
+after the transfer, so the request can be high for one cycle right after an
+ingress beat, a tunnel access or a frame pulse. Ingress keeps accepting
+throughout. A write to
 ``LP_CTRL.DELAY`` applies from the next cycle in which the link is not idle,
 so it does not shorten or lengthen an idle period already being counted.
 
@@ -471,7 +481,10 @@ credit return lost just before the request still reaches a peer whose data
 waits for it. The request is low in the first cycle of every 64 counted from
 the first LP cycle and in the last four, and a flit may start only in those
 last four cycles. A refresh sent there returns the side to ACTIVE. Once the
-acknowledge has been seen the request stays high and nothing is sent.
+acknowledge has been seen the request stays high until a wake cause, and
+nothing is sent. A wake cause in the cycle the acknowledge is first seen
+drops the request in the next cycle, so LP can show for one cycle with the
+request low.
 ``o_link_state`` and ``LINK_STATUS`` show LP only from the cycle after the
 acknowledge is seen, and ACTIVE while the request waits. Because the PHY
 delivers every beat in flight before it acknowledges, any ``LP_CTRL.DELAY``
@@ -537,7 +550,7 @@ On the manager port a write raises AWVALID and WVALID in the same cycle, and
 the next request is raised in the cycle after the last handshake of the
 previous one, without waiting for its response. Up to four issued accesses
 wait for responses. ``o_m_axil_bready`` and ``o_m_axil_rready`` are high
-whenever the instance is out of reset. The far subordinate may complete a read
+whenever the instance is out of reset and the tunnel is built. The far subordinate may complete a read
 before an earlier write, and the responses are still returned in issue order.
 
 Tunnel credits follow the rules of `Credits`_. The request receive queue and
@@ -629,7 +642,9 @@ A is programmed to 8 and B to -8. Both offsets are then exact, and
 ``o_remote_frame_pulse`` is high for one cycle at every local time
 ``F - o_time_offset + PULSE_OFFSET + k x FRAME_PERIOD`` (k = 0, 1, 2 ...),
 where ``F`` is the frame time of the latest good TIME flit and
-``PULSE_OFFSET`` is sign-extended. Targets earlier than the capture time of
+``PULSE_OFFSET`` is sign-extended. A write to ``PULSE_OFFSET`` applies from
+the next good TIME flit. A write to ``FRAME_PERIOD`` keeps the pending target
+and spaces the later ones by the new period. Targets earlier than the capture time of
 that flit plus 17 are skipped, and until then the targets of the previous
 flit are kept. No pulse is raised before the first offset is known. A series
 whose first target lies 2^33 cycles or more from the local time is ignored.
@@ -675,7 +690,9 @@ may hold an access for wait states. Fields not listed read as zero.
      - LINK_CTRL
      - WO
      - 0
-     - 0 RETRAIN, 1 RESTART (write 1 to request; reads zero)
+     - 0 RETRAIN, 1 RESTART (write 1 to request; reads zero). A retrain
+       cause in the same cycle as a restart, such as a write of both bits, is
+       not counted.
    * - 0x00C
      - LINK_STATUS
      - RO
@@ -719,7 +736,7 @@ may hold an access for wait states. Fields not listed read as zero.
      - ACK_REFRESH
      - RW
      - 256
-     - 15:0 cycles between ACK flits with the full credit vector
+     - 15:0 ACK refresh in cycles (see Flit kinds)
    * - 0x030
      - POOL_CAP
      - RW

@@ -57,10 +57,8 @@ INIT, ACTIVE or LP. Both are also forced low, in the same cycle, while
 
 RETRAIN holds ``o_phy_train_req`` low until the PHY drops
 ``i_phy_train_done`` or for 16 cycles, whichever comes first, and TRAIN raises
-it again and waits for ``i_phy_train_done``. The limit serves PHYs that stay
-trained through a short request drop. Such a PHY is taken as trained at once,
-and the side goes back to INIT without a new training. A PHY that drops
-``i_phy_train_done`` only after more than 16 cycles causes a second retrain.
+it again and waits for ``i_phy_train_done``. The limit only keeps a side from
+waiting forever on a PHY that breaks the interface rule.
 
 A retrain cause is a fall of ``i_phy_train_done``, ``i_replay_limit`` or
 ``i_retrain_req`` while in INIT, ACTIVE or LP. It pulses ``o_retrain`` and keeps
