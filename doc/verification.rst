@@ -188,9 +188,8 @@ every line of ``dv/tests/top_tests.txt`` (``name seed [plusargs]``) through
 exits with status 0 and prints ``TEST PASSED``. A time-out (600 s), a crash
 or a missing binary is a failure. Each test prints one line ``PASS``,
 ``FAIL``, ``KNOWN FAIL`` or ``KNOWN ISSUE NOW PASSES``, and the target fails
-on any failure of a test not named in ``dv/tests/known_issues.txt``. Logs go
-to ``build/top/<name>_<seed>.log`` and every ``RESULT`` line to
-``build/top/results.txt``.
+on any ``FAIL``. Logs go to ``build/top/<name>_<seed>.log`` and every
+``RESULT`` line to ``build/top/results.txt``.
 
 .. list-table::
    :header-rows: 1
@@ -210,6 +209,18 @@ A run can be repeated by hand with
 ``build/top/obj/tb_top +test=reset_a +seed=12 +verilator+seed+12
 +verilator+rand+reset+2``. ``+max_cycles=`` changes the cycle watchdog
 (200,000 by default).
+
+A line of ``dv/tests/known_issues.txt`` (``name | message | reason``) names a
+test with a known issue and the error message that the issue produces, as an
+extended regular expression that must match the whole text after ``ERROR
+cycle N:``. A failing run of that test is a ``KNOWN FAIL`` only when it ends
+normally (exit status 0, ``TEST FAILED`` after the line that counts the
+errors), prints the expected message at least once and no other ``ERROR``,
+``%Error``, ``%Fatal`` or assertion line, and counts exactly the errors it
+printed. Any other failure of the test, a time-out included, is a ``FAIL``,
+so its other checks still hold. A run of a listed test that passes prints
+``KNOWN ISSUE NOW PASSES`` and does not fail the target. A line of the list
+that does not have the three fields fails the target.
 
 Tests
 -----
@@ -692,7 +703,11 @@ RX buffer unit testbench
 ``o_seg_drop`` against a model written from the RX buffer manual and the
 piece outputs of the receiver. It runs with ``make unit-rxbuf`` on every seed
 in ``dv/unit/rxbuf/seeds``, and a seed passes only when the binary prints
-``TEST PASSED`` and exits with status 0.
+``TEST PASSED`` and exits with status 0. A run that takes longer than
+``UNIT_TIMEOUT`` seconds (600 by default) fails. A seed listed in
+``dv/unit/rxbuf/known_issues.txt`` (``seed | message | reason``) is judged
+as a listed top-level test is, except that the testbench ends a failing run
+with ``$fatal`` and ``TEST FAILED with N errors``.
 
 The model keeps one queue of expected beats per channel. A kept segment adds
 its data as 8-byte beats with TKEEP set from byte 0 upward, TLAST on the last
