@@ -761,7 +761,10 @@ may hold an access for wait states. Fields not listed read as zero.
      - PULSE_OFFSET
      - RW
      - 0
-     - 31:0 cycles, two's complement
+     - 31:0 cycles, two's complement. Every target is pulsed when the
+       offset lies between 0 and ``FRAME_PERIOD``, which reaches every
+       phase, and ``FRAME_PERIOD`` is longer than the time from a far frame
+       pulse to the capture of its TIME flit plus 17 cycles.
    * - 0x048
      - ASYM_CORRECTION
      - RW

@@ -131,7 +131,9 @@ zero flag is registered from the next value, so the pulse is decoded from
 flops only. A pulse in the cycle after a pulse is suppressed, which can only
 happen when a new schedule lands one cycle after the old one. A countdown that
 is negative after loading (a target already passed) catches up by one period
-per cycle without pulsing.
+per cycle without pulsing. A target that falls within those cycles is not
+pulsed, which can happen only when the countdown is loaded with
+``-FRAME_PERIOD`` or less.
 
 A load replaces the countdown only when the 64-bit lead fits in 34 bits.
 Otherwise the running schedule continues, which keeps a stale frame time from
