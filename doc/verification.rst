@@ -1360,10 +1360,11 @@ Results
 
 The figures below were measured by ``make coverage`` on an earlier revision
 of the RTL, before the second area pass, with ten waivers. On the present
-RTL, with the six waivers below, ``make coverage`` measures 99.8% of lines
-(1,723 of 1,727) and 99.7% of branches (694 of 696) in total, and every cover
-point is hit. The first column counts every point, the others leave out the
-waived ones.
+RTL ``make coverage`` measured 99.8% of lines (1,723 of 1,727) and 99.7% of
+branches (694 of 696) in total, and every cover point was hit. That run also
+waived the ``always_ff`` block of ``bl_ingress.sv`` (one line and two branch
+points), which the ingress unit seeds cover in full. The first column counts
+every point, the others leave out the waived ones.
 
 .. list-table::
    :header-rows: 1
@@ -1444,8 +1445,8 @@ A waiver removes every point on its lines.
 
    * - kind
      - waivers
-   * - files without points (``bl_pkg``, ``bl_ingress``)
-     - 2
+   * - files without points (``bl_pkg``)
+     - 1
    * - constant functions evaluated at elaboration (CRC matrix and start
        value)
      - 2
