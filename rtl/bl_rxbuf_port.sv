@@ -300,7 +300,9 @@ module bl_rxbuf_port #(
   end
 
   // output register
-  // After a flush a packet left open is closed by an empty beat with TLAST.
+  // After a flush a packet left open is closed by an empty beat with TLAST. Its
+  // TUSER is taken from the last beat written, because a new packet can load
+  // user_r while the close waits for room.
   assign close_write = close_pending_r && room;
   assign out_write   = (land && !land_null) || close_write;
 
@@ -311,7 +313,7 @@ module bl_rxbuf_port #(
     end
     out_nxt.keep = close_pending_r ? '0 : (land_end ? cur_r.end_keep : '1);
     out_nxt.last = (land_end && cur_r.eop) || close_pending_r;
-    out_nxt.user = user_r;
+    out_nxt.user = close_pending_r ? out_r.user : user_r;
   end
 
   always_comb begin
