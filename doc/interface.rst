@@ -197,6 +197,11 @@ also appear inside a packet after a hold-timer close. A packet whose beats are
 all null arrives as one beat with TKEEP zero and TLAST. Egress beat boundaries need not match ingress beat
 boundaries. A stalled egress port (TREADY low) stops only its own channel.
 
+Ready egress ports share the RX buffer's four egress lanes in an order that
+rotates over the ports, so no channel takes precedence by its number. A port
+whose TREADY is high and whose next segment is stored in the RX buffer
+delivers a beat within 128 cycles.
+
 An ingress port drops ``o_s_axis_tready`` when its own 16-byte buffer
 cannot take a full beat because words are still waiting for their bank
 writes, or when its channel's share of the segment buffer (256 bytes) or its

@@ -147,10 +147,11 @@ per beat.
 
 A port fetches its next segment with one metadata read and, when the list
 holds more than one segment, one link read of the list head. One port per
-cycle is served, round robin from the last port served, except that a port
-whose last beat is granted or landing goes first, so a streaming port does not
-wait behind idle ones. A port fetches in the cycle its last
-beat is granted, or in the cycle that beat lands, or as soon as it has no
+cycle is served. The port at the turn (see Turn) goes first. Then a port whose
+last beat is granted or landing goes before a port with no segment, so a
+streaming port does not wait behind idle ones. Within each of these two groups
+the order is round robin from the last port served. A port fetches in the
+cycle its last beat is granted, or in the cycle that beat lands, or as soon as it has no
 segment, and the fetched segment loads in the cycle the beat lands. If the
 beat does not land, the fetch is discarded and repeated. In the cycle of the
 load, the first beat of the new segment is requested from the load bus rather
@@ -185,23 +186,36 @@ Lanes that stream in step hold every other bank, so a port that waits for two
 adjacent free banks can wait for a whole segment. A prime needs one bank and
 costs no more than one cycle of waiting.
 
-Each cycle the bound lanes are served first, lowest lane first. A bound lane
-is granted when its port requests, its bank is free and the beat does not
-break the end rule below. Two bound ports collide only while they are at the
-same word, and the winner moves on, so the fixed order cannot starve a lane.
+Each cycle the bound lanes are served first, starting from a lane that
+rotates every cycle. A bound lane is granted when its port requests, its bank
+is free and the beat does not break the end rule below. Two bound ports
+collide only while they are at the same word, and the winner moves on. The
+allocator keeps one copy of this search per starting lane and selects one with
+the rotation flop, so the rotation adds no logic in front of the search.
 A lane whose port does not request in a cycle is released, which covers a
 drop, a stall and the gap between segments. A lane is also released after it
 is granted the last beat of its segment.
 
 After the bound lanes, two new bindings are made per cycle, each on the lowest
-free lane. The first goes to a port whose next segment loads in this cycle,
-because it has just given up its lane, or else to the next waiting port in a
-priority order that rotates every cycle, as a direct beat if its banks are
-free or a prime if only its first bank is. The second goes to the last
-waiting port in the same order and is always a prime, so only the first
-binding uses the first-word path. A rotation from the last port bound instead
-lets later segments pass one that arrived first, which lengthens the worst
-latency.
+free lane. The first goes to the port at the turn when it waits and fits, or
+else to a port whose next segment loads in this cycle, because it has just
+given up its lane, or else to the next waiting port in a priority order that
+rotates every cycle. It is a direct beat if the port's banks are free or a
+prime if only its first bank is. The second goes to a loading port that the
+turn displaced, or else to the last waiting port in the rotating order, and is
+always a prime, so only the first binding uses the first-word path. A rotation
+from the last port bound instead lets later segments pass one that arrived
+first, which lengthens the worst latency.
+
+Turn
+~~~~
+
+A turn register names one port. It passes to the next port number in every
+cycle in which its port neither requests a fetch nor waits for a lane, and it
+stays while its port does. The port at the turn has the first fetch and the
+first new binding, so a port that is ready and has a segment stored cannot be
+passed over for good by ports that keep streaming. The unit testbench checks
+that such a port gets a beat within 128 cycles (see Verification).
 
 The lane merges its first and second word byte by byte (bytes at or above the
 shift from the first word, the rest from the second) and rotates the result
@@ -213,9 +227,10 @@ word is a 64-bit register clock gated by the lane's grant.
 Granted beats end at most two segments per cycle, and fewer when the release
 queue (see Credits) may not have room. A port alone takes a beat in every
 cycle. Beside 15 busy ports with random egress stalls, a backlogged port
-loses cycles at its segment boundaries, because its last beat, its fetch and
-its next binding each compete with theirs, and the unit testbench measures
-0.63 to 0.86 beats per cycle for it.
+loses cycles at its segment boundaries, because its fetch, its next binding
+and the banks of its first beat each compete with theirs. The unit testbench
+measures 0.54 to 0.86 beats per cycle for it, with no trend over the port
+number.
 
 Output register
 ~~~~~~~~~~~~~~~
@@ -250,7 +265,9 @@ until the first cycle it does not request.
      - zero
      - set
 
-TUSER on every beat is the tuser of the packet's sop segment.
+TUSER on every beat is the tuser of the packet's sop segment. The close beat
+takes its TUSER from the last beat written, because the next packet's sop
+segment can load while the close waits for room.
 
 The latency from the link of a segment on an idle port to TVALID is 3 cycles:
 the first beat is requested in the cycle after the link, lands in the next
@@ -330,18 +347,27 @@ piece mask and all idle inputs are random. Each seed runs these phases:
    * - every slot filled, then segments dropped for lack of one
      - drops counted, packet state kept, credits of every segment returned
    * - flush with ports inside a packet, holding a last beat and at a packet
-       boundary, then traffic again
-     - old beats, one TKEEP-zero TLAST beat where a packet was open,
-       counters restarted at zero
+       boundary, a new packet on the ports whose close waits, then traffic
+       again
+     - old beats, one TKEEP-zero TLAST beat with the open packet's TUSER
+       where a packet was open, counters restarted at zero
+   * - every port stalled while the buffer fills, then all ready at once while
+       traffic goes on
+     - every beat, credit counters
    * - reset in mid-traffic, a piece in the first cycle after it, then
        traffic again
      - no old beat comes out, the new traffic and counters start from zero
 
+In every phase, a port whose TREADY is high and whose model queue holds a beat
+must deliver a beat within 128 cycles.
+
 The testbench runs with ``make unit-rxbuf`` on the seeds in
 ``dv/unit/rxbuf/seeds``. The plusarg ``+skip_rate_shared`` leaves out the
 phase with the backlogged port beside 15 busy ports, and ``+rate_shared_only``
-runs that phase alone after reset. Seeds 1 to 12 run every other phase, and
-seeds 101 to 112 run that phase alone. It misses 7 in 8 on some of them (see
+runs that phase alone after reset. ``+rate_port=N`` puts the backlogged port
+on channel ``N`` instead of a random one, and ``+release_all_only`` runs the
+phase with every port released at once alone. Seeds 1 to 12 run every other
+phase, and seeds 101 to 112 run the shared rate phase alone. It misses 7 in 8 on some of them (see
 Lanes), and ``dv/unit/rxbuf/known_issues.txt`` lists them with the rate
 measured on each.
 
@@ -379,8 +405,8 @@ flow. The unit has not been run through ``make synth`` in this form.
      - 515
      - 256
    * - whole unit, flattened
-     - 16,727
-     - 3,237
+     - 19,100
+     - 3,311
 
 The plan's line for the unit is 5,500. The 16 output registers and their lane
 selects alone take about 4,600 cells, and the lanes need a 64-bit select from

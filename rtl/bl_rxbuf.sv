@@ -102,6 +102,8 @@ module bl_rxbuf #(
   // segment fetch and load bus
   logic     [ NUM_CHANNELS-1:0]                    fetch_grant;
   logic     [ NUM_CHANNELS-1:0]                    fetch_after_r;
+  logic     [ NUM_CHANNELS-1:0]                    turn_r;
+  logic     [ NUM_CHANNELS-1:0]                    port_waiting;
   logic                                            fetch_valid_r;
   slot_t                                           fetch_slot_r;
   meta_t                                           fetched;
@@ -314,23 +316,40 @@ module bl_rxbuf #(
   assign link_wr_en   = |port_link_write;
   assign link_wr_addr = port_tail[link_channel];
 
-  // Segment fetch, one port per cycle, round robin from the last port served.
-  // A port whose last beat is granted or landing goes first, so a streaming
-  // port does not wait behind idle ones. Ends are granted one per cycle, so
-  // at most two such ports meet.
+  // Segment fetch, one port per cycle. The port at the turn goes first. Then
+  // a port whose last beat is granted or landing goes before a port with no
+  // segment, so a streaming port does not wait behind idle ones. Within each
+  // group the order is round robin from the last port served.
   always_comb begin
-    logic [NUM_CHANNELS-1:0] upper;
+    logic [NUM_CHANNELS-1:0] urgent_upper;
+    logic [NUM_CHANNELS-1:0] plain_upper;
     logic [NUM_CHANNELS-1:0] search;
-    logic seen;
-    upper  = port_fetch_req & fetch_after_r;
-    search = (upper != '0) ? upper : port_fetch_req;
+    logic                    seen;
+    urgent_upper = port_fetch_urgent & fetch_after_r;
+    plain_upper = port_fetch_req & fetch_after_r;
+    search = (plain_upper != '0) ? plain_upper : port_fetch_req;
     if (port_fetch_urgent != '0) begin
-      search = port_fetch_urgent;
+      search = (urgent_upper != '0) ? urgent_upper : port_fetch_urgent;
+    end
+    if ((port_fetch_req & turn_r) != '0) begin
+      search = turn_r;
     end
     seen = 1'b0;
     for (int p = 0; p < NUM_CHANNELS; p++) begin
       fetch_grant[p] = search[p] && !seen;
       seen = seen || search[p];
+    end
+  end
+
+  // The turn passes to the next port in a cycle in which its port neither
+  // asks for a fetch nor waits for a lane. A port at the turn has the first
+  // fetch and the first new binding, so every ready port with a stored segment
+  // is served once the turn has gone round.
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      turn_r <= NUM_CHANNELS'(1);
+    end else if ((turn_r & (port_fetch_req | port_waiting)) == '0) begin
+      turn_r <= {turn_r[NUM_CHANNELS-2:0], turn_r[NUM_CHANNELS-1]};
     end
   end
 
@@ -466,6 +485,7 @@ module bl_rxbuf #(
       .i_slot            (port_slot),
       .i_shift           (port_shift),
       .i_end_room        (end_room),
+      .i_turn            (turn_r),
       .i_early           (port_early),
       .i_early_word      (load_word),
       .i_early_two       (load_early_end ? load_end_two : load_shift != '0),
@@ -473,6 +493,7 @@ module bl_rxbuf #(
       .i_early_slot      (load_slot),
       .i_early_shift     (load_shift),
       .o_grant           (port_grant),
+      .o_waiting         (port_waiting),
       .o_bank_rd_en      (data_rd_en),
       .o_bank_rd_addr    (data_rd_addr),
       .o_lane_port       (lane_port),

@@ -19,7 +19,9 @@ module bl_rxbuf_alloc #(
     input  logic [NUM_PORTS-1:0][SLOT_WIDTH-1:0] i_slot,
     input  logic [NUM_PORTS-1:0][           2:0] i_shift,
     input  logic [          1:0]                 i_end_room,
+    input  logic [NUM_PORTS-1:0]                 i_turn,
     output logic [NUM_PORTS-1:0]                 o_grant,
+    output logic [NUM_PORTS-1:0]                 o_waiting,
 
     input logic [ NUM_PORTS-1:0] i_early,
     input logic [WORD_WIDTH-1:0] i_early_word,
@@ -61,6 +63,7 @@ module bl_rxbuf_alloc #(
   } request_t;
 
   logic     [PORT_WIDTH-1:0]                 port_rot_r;
+  logic     [ NUM_LANES-1:0]                 lane_rot_r;
 
   // bindings
   logic     [ NUM_LANES-1:0]                 bound_r;
@@ -186,6 +189,14 @@ module bl_rxbuf_alloc #(
     end
   end
 
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n) begin
+      lane_rot_r <= NUM_LANES'(1);
+    end else begin
+      lane_rot_r <= {lane_rot_r[NUM_LANES-2:0], lane_rot_r[NUM_LANES-1]};
+    end
+  end
+
   // A bound lane serves its port for the rest of a segment and keeps the
   // second word of each beat, which is the first word of the next beat. A
   // continuing beat then reads one bank: its second word, or its only word
@@ -204,20 +215,38 @@ module bl_rxbuf_alloc #(
     end
   end
 
-  // Bound lanes go first, lowest lane first. Two bound ports collide only
-  // while they are at the same word, and the one that wins moves on, so a
-  // fixed order cannot starve a lane. Granted beats end at most i_end_room
-  // segments, which the release queue can take.
+  // Bound lanes go first, from a first lane that rotates every cycle. Two
+  // bound ports collide only while they are at the same word, and the one that
+  // wins moves on. Granted beats end at most i_end_room segments, which the
+  // release queue can take. Each start lane has its own copy of the search, so
+  // the rotation is a select from a flop.
   always_comb begin
+    logic [NUM_LANES-1:0][NUM_LANES-1:0] grant_from;
+    logic [NUM_LANES-1:0][NUM_BANKS-1:0] used_from;
+    logic [NUM_LANES-1:0][1:0] ends_from;
+    for (int r = 0; r < NUM_LANES; r++) begin
+      grant_from[r] = '0;
+      used_from[r]  = '0;
+      ends_from[r]  = '0;
+      for (int i = 0; i < NUM_LANES; i++) begin
+        int l;
+        l = (r + i) % NUM_LANES;
+        if (held[l].valid && (held_needs[l] & used_from[r]) == '0 &&
+            !(held[l].is_end && ends_from[r] >= i_end_room)) begin
+          grant_from[r][l] = 1'b1;
+          used_from[r] = used_from[r] | held_needs[l];
+          ends_from[r] = ends_from[r] + 2'(held[l].is_end);
+        end
+      end
+    end
     held_used  = '0;
     held_ends  = '0;
     held_grant = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      if (held[l].valid && (held_needs[l] & held_used) == '0 &&
-          !(held[l].is_end && held_ends >= i_end_room)) begin
-        held_grant[l] = 1'b1;
-        held_used = held_used | held_needs[l];
-        held_ends = held_ends + 2'(held[l].is_end);
+    for (int r = 0; r < NUM_LANES; r++) begin
+      if (lane_rot_r[r]) begin
+        held_used  = held_used | used_from[r];
+        held_ends  = held_ends | ends_from[r];
+        held_grant = held_grant | grant_from[r];
       end
     end
     end_free = held_ends < i_end_room;
@@ -254,17 +283,19 @@ module bl_rxbuf_alloc #(
     wanting = (i_req | i_early) & ~bound_ports & {NUM_PORTS{!i_flush}};
   end
 
-  // The first binding goes to the next waiting port with a priority that
+  // The port at the turn goes first when it fits. Next comes a port whose
+  // next segment loads in this cycle, because it has just given up its lane
+  // and would otherwise queue behind every other port at each segment. The
+  // first binding then goes to the next waiting port with a priority that
   // rotates every cycle. Rotating from the last winner instead lets later
-  // segments pass one that arrived first and lengthens the worst latency. A
-  // port whose next segment loads in this cycle goes first, because it has
-  // just given up its lane and would otherwise queue behind every other port
-  // at each segment. The second binding goes to the last waiting port in the
-  // same order, so the two ends of the order are served in one cycle.
+  // segments pass one that arrived first and lengthens the worst latency. The
+  // second binding goes to a loading port that the turn displaced, or else to
+  // the last waiting port in the same order.
   always_comb begin
     logic [NUM_PORTS-1:0] waiting;
     logic [NUM_PORTS-1:0] upper;
     logic [NUM_PORTS-1:0] lower;
+    logic                 early_second;
     waiting = wanting & (direct | primable);
     for (int p = 0; p < NUM_PORTS; p++) begin
       upper[p] = waiting[p] && 32'(port_rot_r) <= p;
@@ -272,6 +303,9 @@ module bl_rxbuf_alloc #(
     new_pick = (upper != '0) ? first_one(upper) : first_one(waiting);
     if ((waiting & i_early) != '0) begin
       new_pick = i_early;
+    end
+    if ((waiting & i_turn) != '0) begin
+      new_pick = i_turn;
     end
     fresh = ((new_pick & i_early) != '0) ? early : request_of(new_pick, 1'b1);
     fresh_direct = (new_pick & direct) != '0;
@@ -284,8 +318,12 @@ module bl_rxbuf_alloc #(
     for (int p = 0; p < NUM_PORTS; p++) begin
       lower[p] = waiting[p] && 32'(port_rot_r) > p;
     end
-    second_pick = (lower != '0) ? last_one(lower) : last_one(waiting);
-    second = request_of(second_pick, 1'b1);
+    early_second = (wanting & primable & i_early & ~new_pick) != '0;
+    second_pick  = (lower != '0) ? last_one(lower) : last_one(waiting);
+    if (early_second) begin
+      second_pick = i_early;
+    end
+    second = early_second ? early : request_of(second_pick, 1'b1);
     second_needs = prime_needs_of(second.word, second.shift);
     second_lane = lowest_lane(lane_free & ~fresh_lane);
     second_grant = fresh_grant && (second_pick & ~new_pick) != '0 && second_lane != '0 &&
@@ -321,6 +359,16 @@ module bl_rxbuf_alloc #(
   end
 
   // binding state
+  always_comb begin
+    o_waiting = wanting;
+    if (fresh_grant) begin
+      o_waiting = o_waiting & ~new_pick;
+    end
+    if (second_grant) begin
+      o_waiting = o_waiting & ~second_pick;
+    end
+  end
+
   always_comb begin
     for (int l = 0; l < NUM_LANES; l++) begin
       bound_nxt[l] = held[l].valid && !(held_grant[l] && held[l].is_end);

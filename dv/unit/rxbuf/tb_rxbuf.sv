@@ -16,6 +16,8 @@ module tb_rxbuf;
   localparam int RATE_BEATS = 7 * RATE_SEGMENTS;
   localparam int PACE_SHARED = 98;
   localparam int PACE_LIMIT = 5 * 2 * FLIT_PAYLOAD_BYTES;
+  localparam int WAIT_LIMIT = 128;
+  localparam int RELEASE_FILL = 120;
   localparam int FIRST_OFFSET = SEG_HDR_BYTES;
   localparam int LAST_OFFSET = FLIT_PAYLOAD_BYTES;
 
@@ -103,6 +105,7 @@ module tb_rxbuf;
   bit    after_flush[CHANNELS];
   bit    had_stale[CHANNELS];
   bit    delivered_open[CHANNELS];
+  bit [3:0] open_user[CHANNELS];
   bit    model_in_packet[CHANNELS];
   int    sent_count[CLASSES];
   int    expected_drops;
@@ -155,6 +158,12 @@ module tb_rxbuf;
   int    rate_first;
   int    rate_last;
 
+  // longest run of cycles in which a port is ready, has a stored beat and
+  // gets none
+  int    wait_run[CHANNELS];
+  int    wait_max;
+  int    wait_max_port;
+
   function automatic void fail(input string message);
     errors++;
     $display("ERROR cycle %0d: %s", cycle, message);
@@ -179,6 +188,7 @@ module tb_rxbuf;
           check_beat(c);
         end
       end
+      check_waits();
       check_drop_pulse();
       check_credit_timing();
       if (flush) begin
@@ -191,6 +201,24 @@ module tb_rxbuf;
       check_in_reset();
     end
   end
+
+  task automatic check_waits();
+    for (int c = 0; c < CHANNELS; c++) begin
+      if (tready[c] && !tvalid[c] && expected[c].size() != 0) begin
+        wait_run[c]++;
+        if (wait_run[c] > wait_max) begin
+          wait_max = wait_run[c];
+          wait_max_port = c;
+        end
+        if (wait_run[c] == WAIT_LIMIT + 1) begin
+          fail($sformatf(
+               "port %0d: ready with a stored beat and no beat for %0d cycles", c, wait_run[c]));
+        end
+      end else begin
+        wait_run[c] = 0;
+      end
+    end
+  endtask
 
   // the first edge in reset clears the output registers, so TVALID and
   // o_seg_drop are checked from the second edge on
@@ -231,6 +259,7 @@ module tb_rxbuf;
         end
         had_stale[c] = 1'b1;
         delivered_open[c] = !got.last;
+        open_user[c] = got.user;
         if (got.last) begin
           held_last_no_close++;
         end
@@ -238,12 +267,14 @@ module tb_rxbuf;
       end
       after_flush[c] = 1'b0;
       if (delivered_open[c]) begin
-        if (got.keep != 0 || !got.last) begin
+        if (got.keep != 0 || !got.last || got.user != open_user[c]) begin
           fail($sformatf(
-               "port %0d: got keep %h last %0d, want the TKEEP-zero TLAST beat after flush",
+               "port %0d: got keep %h last %0d user %h, want the TKEEP-zero TLAST beat after flush with user %h",
                c,
                got.keep,
-               got.last
+               got.last,
+               got.user,
+               open_user[c]
                ));
         end else if (had_stale[c]) begin
           held_then_close++;
@@ -285,6 +316,7 @@ module tb_rxbuf;
       rate_last = cycle;
     end
     delivered_open[c] = !got.last;
+    open_user[c] = got.user;
   endtask
 
   function automatic bit same_beat(input beat_t got, input beat_t want);
@@ -1030,6 +1062,7 @@ module tb_rxbuf;
     bit pool;
     set_ready(20, 100);
     port = $urandom_range(CHANNELS - 1);
+    void'($value$plusargs("rate_port=%d", port));
     stalled[port] = 1'b1;
     for (int i = 0; i < RATE_SEGMENTS; i++) begin
       wait_credit(port, pool);
@@ -1070,6 +1103,32 @@ module tb_rxbuf;
     check_credits(phase);
   endtask
 
+  // every port stalled while the buffer fills, then all ready at once while
+  // traffic goes on
+  task automatic release_all();
+    set_ready(100, 100);
+    for (int c = 0; c < CHANNELS; c++) begin
+      stalled[c] = 1'b1;
+    end
+    credit_traffic(RELEASE_FILL, 0, -1);
+    idle_cycles(20);
+    wait_max = 0;
+    wait_max_port = -1;
+    fork
+      credit_traffic(1500, 0, -1);
+      begin
+        repeat (2) @(negedge clk);
+        for (int c = 0; c < CHANNELS; c++) begin
+          stalled[c] = 1'b0;
+        end
+      end
+    join
+    wait_drained("release all");
+    $display("release all: longest wait of a ready port with a stored beat %0d cycles on port %0d",
+             wait_max, wait_max_port);
+    check_credits("release all");
+  endtask
+
   task automatic end_test(input bit all_phases);
     if (all_phases) begin
       check_cases();
@@ -1092,13 +1151,15 @@ module tb_rxbuf;
     int start;
     bit pool;
     bit shared_only;
+    bit release_only;
     bit skip_shared;
     segment_t seg;
     if (!$value$plusargs("seed=%d", seed)) begin
       seed = 1;
     end
-    shared_only = $test$plusargs("rate_shared_only");
-    skip_shared = $test$plusargs("skip_rate_shared");
+    shared_only  = $test$plusargs("rate_shared_only");
+    release_only = $test$plusargs("release_all_only");
+    skip_shared  = $test$plusargs("skip_rate_shared");
     void'($urandom(seed));
     $display("tb_rxbuf seed %0d", seed);
     errors = 0;
@@ -1112,6 +1173,8 @@ module tb_rxbuf;
     latency_seen = 0;
     rate_port = -1;
     rate_beats = 0;
+    wait_max = 0;
+    wait_max_port = -1;
     pace_rate = 0;
     pace_budget = 0;
     stall_bursts = 1'b0;
@@ -1130,6 +1193,8 @@ module tb_rxbuf;
       after_flush[c] = 1'b0;
       had_stale[c] = 1'b0;
       delivered_open[c] = 1'b0;
+      open_user[c] = '0;
+      wait_run[c] = 0;
       stalled[c] = 1'b0;
       stall_left[c] = 0;
       flush_held[c] = 1'b0;
@@ -1168,6 +1233,10 @@ module tb_rxbuf;
 
     if (shared_only) begin
       measure_rate("rate shared", 1'b1);
+      end_test(1'b0);
+    end
+    if (release_only) begin
+      release_all();
       end_test(1'b0);
     end
 
@@ -1347,6 +1416,16 @@ module tb_rxbuf;
     apply_flush();
     drive_piece(seg, 1'b0, 1'b1, FLIT_PAYLOAD_BYTES - 17, 17, 40, NOTE_KEPT);
     idle_cycles(3);
+
+    // a new packet reaches a port whose close beat still waits for room
+    for (int c = 0; c < CHANNELS; c += 4) begin
+      seg = make_directed(c, 1'b1, 1'b1, $urandom_range(SEG_MAX_BYTES, 1));
+      if (stale[c].size() != 0) begin
+        seg.tuser = ~stale[c][0].user;
+      end
+      send_segment(seg, 0);
+    end
+    idle_cycles(6);
     for (int c = 0; c < CHANNELS; c++) begin
       stalled[c] = 1'b0;
     end
@@ -1372,6 +1451,8 @@ module tb_rxbuf;
     stall_bursts = 1'b0;
     wait_drained("after flush");
     check_credits("after flush");
+
+    release_all();
 
     // reset in mid-traffic
     reset_in_traffic();
