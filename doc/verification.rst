@@ -675,7 +675,7 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        for 3,000 cycles and then always ready while traffic goes on for
        6,000 cycles and drains. Stored segments are counted as in
        ``egress_share_15``
-     - no port that is ready with a stored segment goes more than 64 cycles
+     - no port that is ready with a stored segment goes more than 128 cycles
        without a beat, the bound of the interface specification (Stream
        channels). Reported as ``egress_wait_max``
      - egress lane sharing after a stall of every port

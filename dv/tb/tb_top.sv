@@ -2703,8 +2703,8 @@ module tb_top #(
   localparam int SHARE_OTHER_READY = 60;
 
   // longest run without a beat on a ready port with a stored segment, interface specification,
-  // Stream channels (64 until that section states its figure)
-  localparam int EGRESS_WAIT_BOUND = 64;
+  // Stream channels
+  localparam int EGRESS_WAIT_BOUND = 128;
   localparam int WAIT_STALL = 3000;
   localparam int WAIT_RUN = 6000;
 
