@@ -35,11 +35,15 @@ First review
        as a new peer reset and flushes again.
      - high
      - Three-step INIT handshake with a seen flag. Only a fresh INIT without
-       seen means a peer reset.
-     - ``make model`` (link model, safety and liveness); ``make top`` tests
-       ``reset_a``, ``reset_b``, and ``reset_a_init`` and ``reset_b_init``
-       (first INITs corrupted, the two sides leaving training at different
-       times).
+       seen means a peer reset. A heard flag, cleared on every training,
+       keeps a side that was reset or restarted from completing on, or
+       taking credit counts from, an INIT of its peer's previous epoch, and
+       a fresh side takes no credit counts.
+     - ``make model`` (link model, safety and liveness; it fails without the
+       heard rule or with credit counts taken while fresh); ``make top``
+       tests ``reset_a``, ``reset_b``, and ``reset_a_init`` and
+       ``reset_b_init`` (first INITs corrupted, the two sides leaving
+       training at different times).
    * - 3
      - Tunnel tags alias after timeouts, so a late response completes a newer
        access with wrong data.

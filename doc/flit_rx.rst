@@ -69,7 +69,9 @@ are ignored. A good ACK flit loads all 34 counts from payload bytes 0 to 33
 and a good INIT flit from bytes 13 to 46. In those two kinds the vector wins
 over the header field, which the transmitter fills from the same counts. The
 three sources of a count are selected one-hot, so a count costs one AND-OR
-cell per bit.
+cell per bit. No count is taken while ``i_credit_enable`` is low, which
+``bl_link`` holds low while the side is fresh, so a fresh side keeps the
+zeros of its fresh start.
 
 A good flit of an unknown kind is dropped after its header fields are taken
 and pulses ``o_proto_error``.

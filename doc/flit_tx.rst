@@ -103,7 +103,8 @@ sent.
      - byte ``n`` is ``i_local_credit[n]`` for ``n`` from 0 to 33, the rest zero
    * - INIT
      - byte 0 holds ``i_init_fresh``, ``i_init_seen`` and the tunnel, time and
-       low-power bits of ``i_local_limits`` in bits 0 to 4, byte 1 is
+       low-power bits of ``i_local_limits`` in bits 0 to 4, the ACTIVE state in
+       bit 5 and ``i_init_heard`` in bit 6, byte 1 is
        ``i_rx_ack_seq + 1`` modulo ``2^SEQ_WIDTH``, bytes 2 to 12 are the
        reservations, pool, pool cap and tunnel depths, bytes 13 to 46 the credit
        vector, the rest zero

@@ -277,7 +277,8 @@ INIT flits carry the link bring-up state:
      - field
    * - 0
      - bit 0 fresh, bit 1 seen, bit 2 tunnel built, bit 3 time built, bit 4
-       low power built, bit 5 active (the sender is ACTIVE)
+       low power built, bit 5 active (the sender is ACTIVE), bit 6 heard
+       (the sender has received an INIT since it last trained), bit 7 zero
    * - 1
      - expected sequence number (next DATA seq the sender will accept)
    * - 2 to 9
@@ -428,8 +429,8 @@ Link states
 
 After reset the adapter raises ``o_phy_train_req`` and waits for
 ``i_phy_train_done``. It then sends INIT flits every 64 cycles. A side is
-fresh from reset or from ``LINK_CTRL.RESTART`` until it reaches ACTIVE, and
-resuming after that.
+fresh from reset, from ``LINK_CTRL.RESTART`` or from a peer reset until it
+reaches ACTIVE, and resuming after that.
 
 A side sets seen in its INITs once it has received an INIT that agrees with
 its own state. Two INITs agree when both are fresh or both are resuming, and
@@ -442,6 +443,18 @@ answers with one more INIT, so a lost final INIT does no harm. INITs with
 active set are never answered, so two ACTIVE sides do not keep answering each
 other. Only a fresh INIT with seen clear, received by a resuming or ACTIVE
 side, means that the peer was reset.
+
+A side sets heard in its INITs once it has received an INIT since it last
+finished training, and clears it whenever it leaves INIT, ACTIVE and LP. A
+reset or ``LINK_CTRL.RESTART`` of either side drops its training request,
+which retrains both sides (see Reset), so an INIT with heard set was sent
+after its sender had taken an INIT of the other side's current epoch, while
+the seen flag of an INIT without heard may still acknowledge the other side's
+epoch before its reset or restart. A fresh side with seen clear therefore
+agrees with an INIT with seen set only when heard is set too, and ignores it
+otherwise, so it never completes on an INIT of the peer's previous epoch. Nor
+does a fresh side take credit counts from any flit: it has sent no DATA since
+its fresh start, so its counts stay at zero until it is resuming.
 
 On a peer reset a side discards its replay buffer and received segments,
 restarts sequence numbers and credit counts at zero, ends outstanding tunnel

@@ -72,14 +72,17 @@ ignored, because the PHY is training anyway.
 side fresh with seen clear and enters RETRAIN, so the PHY trains again and the
 peer sees a fresh INIT with seen clear. It is not counted as a retrain.
 
+Every state other than INIT, ACTIVE and LP clears the heard flag, so a side
+shows heard only for INITs taken since it last finished training.
+
 INIT exchange
 -------------
 
 In INIT the unit asks ``bl_flit_tx`` for an INIT flit with a pulse on
 ``o_init_req``. At most one request is outstanding. It is closed by
-``i_init_sent`` or by leaving INIT and ACTIVE. The flags ``o_init_fresh`` and
-``o_init_seen`` are levels, and the INIT carries their values when it is sent.
-Requests are made:
+``i_init_sent`` or by leaving INIT and ACTIVE. The flags ``o_init_fresh``,
+``o_init_seen`` and ``o_init_heard`` are levels, and the INIT carries their
+values when it is sent. Requests are made:
 
 - on entering INIT,
 - when seen is first set and on a peer reset,
@@ -87,8 +90,8 @@ Requests are made:
 - in ACTIVE, as the answer described below.
 
 An INIT is only looked at in INIT, ACTIVE and LP, and LP treats it as ACTIVE
-does. Whether it agrees depends on
-both sides' flags:
+does. Every such INIT sets heard. Whether it agrees depends on both sides'
+flags. An ACTIVE or LP side is resuming.
 
 .. list-table::
    :header-rows: 1
@@ -96,8 +99,26 @@ both sides' flags:
    * - own side
      - received INIT
      - outcome
-   * - fresh
-     - fresh
+   * - fresh, seen clear
+     - fresh, seen clear
+     - agrees
+   * - fresh, seen clear
+     - fresh, seen set, heard set
+     - agrees
+   * - fresh, seen clear
+     - fresh, seen set, heard clear
+     - ignored
+   * - fresh, seen clear
+     - resuming
+     - ignored
+   * - fresh, seen set
+     - fresh, seen set
+     - agrees
+   * - fresh, seen set
+     - fresh, seen clear
+     - flush only
+   * - fresh, seen set
+     - resuming
      - agrees
    * - resuming
      - resuming
@@ -105,18 +126,18 @@ both sides' flags:
    * - resuming
      - fresh, seen set
      - agrees
-   * - fresh, seen set
-     - resuming
-     - agrees
-   * - resuming or ACTIVE
+   * - resuming
      - fresh, seen clear
      - peer reset
-   * - fresh, seen set
-     - fresh, seen clear
-     - flush only
-   * - fresh, seen clear
-     - resuming
-     - ignored
+
+A fresh side with seen clear ignores an INIT with seen set and heard clear
+because that INIT may come from the peer's previous epoch. The peer has not
+taken an INIT from this side since the last training, and every reset and
+restart of this side retrains both sides, so the peer's seen flag, its credit
+counts and its expected sequence number may still belong to this side's
+state before its reset or restart. The side's own INIT, fresh with seen
+clear, makes the peer flush (or take a peer reset), after which the peer's
+INITs carry heard and agree.
 
 An agreeing INIT sets seen. One with seen set moves INIT to ACTIVE and clears
 fresh. When both the side and the INIT were fresh, the side enters ACTIVE
@@ -129,11 +150,18 @@ A peer reset pulses ``o_flush`` and ``o_peer_reset``, makes the side fresh with
 seen set (the INIT that caused it already agrees with the new state), returns
 an ACTIVE side to INIT and sends an INIT at once. A fresh INIT with seen clear
 also reaches a side that is fresh with seen set when the first INITs of a
-bring-up cross, or when the peer was reset after completing its half of the
-handshake. The side cannot tell these apart. It pulses ``o_flush`` without
+bring-up cross, or when the peer was reset or restarted while this side was
+still fresh. The side cannot tell these apart. It pulses ``o_flush`` without
 ``o_peer_reset`` and keeps its flags. Nothing on this side has been sent
 since its own fresh start, so the flush loses nothing, and it clears DATA that
-the peer may have sent before its reset.
+the peer may have sent before its reset, with the counts of its frees.
+
+``o_credit_enable`` is low while the side is fresh, and ``bl_flit_rx`` takes
+no credit counts then, from the header of any flit or from the vector of an
+ACK or INIT flit. A fresh side has sent no DATA since its fresh start, whose
+flush set its counts to zero, so the counts it needs are zero, and a count of
+the peer's previous epoch never reaches the scheduler. From the cycle after
+the completing INIT the side is resuming and takes every count.
 
 Answers from ACTIVE
 ~~~~~~~~~~~~~~~~~~~
@@ -317,13 +345,13 @@ Area
      - now
    * - generic cells
      - 529
-     - 464
+     - 471
    * - ASAP7 cells (``MAP=asap7``)
      - 600
-     - 408
+     - 415
    * - flip-flops
      - 218
-     - 131
+     - 132
 
 The unit is within the 500 cells planned for it. Most of its flip-flops hold
 the peer's limits (88 bits), which only the INIT that completes a fresh

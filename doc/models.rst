@@ -11,8 +11,12 @@ Link messages
 
 ``model/link.m`` holds two sides. Side A sends DATA, side B returns ACKs with
 its ack, NAK and cumulative credit count, and both run the link state machine
-with INIT, retrain and reset. A message that a state does not expect is an
-error.
+with INIT (fresh, seen, active and heard flags), retrain and reset. A reset
+stands for ``LINK_CTRL.RESTART`` too, since both discard the side's state and
+retrain both sides. B takes DATA in INIT as in ACTIVE, as the receiver does, a
+fresh side with seen set flushes on a fresh INIT with seen clear, and A takes
+the credit count of every ACK and INIT except while it is fresh. A message
+that a state does not expect is an error.
 
 .. list-table::
    :header-rows: 1
@@ -35,9 +39,27 @@ epoch, that no segment arrives without a free slot, that the transmitter never
 holds more than the window, that credits in use plus segments in flight plus
 slots held stay constant while both sides are ACTIVE in one epoch, and that
 from every reachable state the link can come up and deliver everything
-(a Rumur liveness property). The model leaves out data in the B to A
-direction, the tunnel credit classes and the INIT period, and fires the ACK
-refresh only when it carries news.
+(a Rumur liveness property). Ghost state follows whether B's receive state
+belongs to A's current transmit epoch (A has sent nothing since its last
+flush, or B has taken nothing since its own), and two invariants use it: no
+side is ACTIVE while B's receive state belongs to an earlier epoch of A, so
+no handshake completes on an INIT of the peer's previous epoch, and A never
+holds a credit count that B sent while its receive state did. The constants
+``HEARD_AGREE`` and ``FRESH_NO_CREDIT`` switch off the two rules of the heard
+flag. With ``HEARD_AGREE`` false, a fresh side with seen clear agrees with
+every fresh INIT with seen set, and the model fails "one epoch when active" in
+15 steps: B, fresh with seen set, takes A's DATA in INIT, A's answer to B is
+lost, A is reset, and A completes on B's next INIT, which still acknowledges
+A's previous epoch. With ``FRESH_NO_CREDIT`` false, a fresh side takes every
+count, and the model fails "credit of the current epoch": a reset A takes the
+count of an INIT that B sent before it learned of the reset.
+
+The model leaves out data in the B to A direction, the tunnel credit classes
+and the INIT period, and fires the ACK refresh only when it carries news. To
+stay within five minutes the replay timer expires only while nothing is in
+flight in either direction. An expiry with flits or acks in flight is checked
+by the transmit pipeline model below and by the go-back-N proof. The run
+explores 3.7 million states in 111 s.
 
 Transmit pipeline
 -----------------
@@ -81,3 +103,11 @@ Findings
        through a retrain.
    * - A replay that ignores the piece debt overflows the piece debt bound.
      - Replays wait for an empty slot, as the specification states.
+   * - A side that was reset while its peer was fresh with seen set, after
+       the peer had taken DATA in INIT, completes on the peer's next INIT,
+       whose seen flag, counts and expected sequence number belong to the
+       side's state before the reset. A reset side also takes the credit
+       counts of INITs that it ignores.
+     - INIT carries a heard flag, cleared on every training. A fresh side
+       with seen clear agrees with an INIT with seen set only when heard is
+       set, and a fresh side takes no credit counts.

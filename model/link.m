@@ -11,6 +11,11 @@ const
   CNT_MOD: 2;
   REPLAY_LIMIT: 2;
   MAX_FAULTS: 2;
+  -- false in either runs the rules from before the heard flag: a fresh side
+  -- with seen clear agrees with every fresh INIT with seen set, and a fresh
+  -- side takes the credit counts of every INIT and ACK it receives
+  HEARD_AGREE: true;
+  FRESH_NO_CREDIT: true;
 
 type
   seq_t: 0..SEQ_MOD-1;
@@ -30,7 +35,11 @@ type
     fresh: boolean;
     seen: boolean;
     active: boolean;
+    heard: boolean;
     expected: seq_t;
+    -- ghost: the sender's receive state belonged to the peer's current
+    -- transmit epoch when the message was sent
+    sync: boolean;
   end;
 
   chan_t: record
@@ -42,6 +51,7 @@ type
     state: lstate_t;
     fresh: boolean;
     seen: boolean;
+    heard: boolean;
     init_due: boolean;
     reply_due: boolean;
   end;
@@ -70,6 +80,14 @@ var
   occupancy: 0..SLOTS;
   freed_cnt: cnt_t;
 
+  -- ghost state: A sent DATA since its last flush, B accepted DATA since its
+  -- last flush, B's receive state belongs to A's current transmit epoch, and
+  -- A's credit count came from a message sent while it did
+  a_sent_any: boolean;
+  b_got_any: boolean;
+  sync: boolean;
+  credit_sync: boolean;
+
 function other(s: side_t): side_t;
 begin
   if s = SIDE_A then return SIDE_B; else return SIDE_A; endif;
@@ -85,11 +103,22 @@ begin
   return (a + CNT_MOD - b) % CNT_MOD;
 end;
 
+-- with HEARD_AGREE a fresh side with seen clear takes a fresh INIT with
+-- seen set only when the sender has heard from it since its last training
 function agree(my_fresh: boolean; my_seen: boolean; m: msg_t): boolean;
 begin
+  if HEARD_AGREE & my_fresh & !my_seen & m.fresh & m.seen & !m.heard then
+    return false;
+  endif;
   return (my_fresh = m.fresh)
       | (!my_fresh & m.fresh & m.seen)
       | (my_fresh & my_seen & !m.fresh);
+end;
+
+-- with FRESH_NO_CREDIT a fresh side takes no credit counts
+function credit_ok(s: side_t): boolean;
+begin
+  return !FRESH_NO_CREDIT | !link[s].fresh;
 end;
 
 procedure clear_msg(var m: msg_t);
@@ -142,6 +171,9 @@ begin
     sent_cnt := 0;
     peer_freed := 0;
     replay_count := 0;
+    a_sent_any := false;
+    credit_sync := true;
+    sync := !b_got_any;
   else
     expected := 0;
     expected_app := 0;
@@ -150,6 +182,10 @@ begin
     ack_news := false;
     occupancy := 0;
     freed_cnt := 0;
+    -- the empty receive state still belongs to A's epoch when it held
+    -- nothing of that epoch, or when A has sent nothing in it
+    sync := (sync & !b_got_any) | !a_sent_any;
+    b_got_any := false;
   endif;
 end;
 
@@ -161,9 +197,11 @@ begin
   m.fresh := link[s].fresh;
   m.seen := link[s].seen;
   m.active := link[s].state = ACTIVE;
+  m.heard := link[s].heard;
   if s = SIDE_B then
     m.expected := expected;
     m.credit := freed_cnt;
+    m.sync := sync;
   else
     m.expected := 0;
     m.credit := 0;
@@ -175,19 +213,30 @@ procedure go_active(s: side_t; m: msg_t);
 begin
   link[s].state := ACTIVE;
   link[s].init_due := false;
-  if s = SIDE_A then
-    -- resume from the peer's expected sequence number, nothing is flushed
+  -- a handshake of two fresh sides starts from sequence zero; any other
+  -- resumes from the peer's expected sequence number, and nothing is flushed
+  if s = SIDE_A & !(link[s].fresh & m.fresh) then
     assert seq_sub(m.expected, base) <= seq_sub(next_seq, base) "resume outside the window";
     base := m.expected;
     replay_ptr := m.expected;
-    peer_freed := m.credit;
     replay_count := 0;
   endif;
   link[s].fresh := false;
 end;
 
+procedure take_credit(s: side_t; m: msg_t);
+begin
+  if s = SIDE_A & credit_ok(s) then
+    peer_freed := m.credit;
+    credit_sync := m.sync;
+  endif;
+end;
+
 procedure receive_init(s: side_t; m: msg_t);
 begin
+  -- the counts are taken before the link decides on the INIT
+  take_credit(s, m);
+  link[s].heard := true;
   if m.fresh & !m.seen & !link[s].fresh then
     -- the peer was reset
     flush_side(s);
@@ -198,6 +247,9 @@ begin
     endif;
     link[s].init_due := true;
     link[s].reply_due := false;
+  elsif m.fresh & !m.seen & link[s].fresh & link[s].seen then
+    -- crossed first INITs or a peer reset during the handshake: flush only
+    flush_side(s);
   elsif agree(link[s].fresh, link[s].seen, m) then
     link[s].seen := true;
     if m.seen then
@@ -211,15 +263,17 @@ begin
   endif;
 end;
 
+-- the receiver takes DATA in INIT as in ACTIVE
 procedure receive_data(m: msg_t);
 var d: seq_t;
 begin
-  if link[SIDE_B].state = ACTIVE then
+  if link[SIDE_B].state != TRAIN then
     d := seq_sub(m.seq, expected);
     if d = 0 then
       assert occupancy < SLOTS "segment arrived without a free slot";
       assert m.app = expected_app "data lost, duplicated or reordered";
       occupancy := occupancy + 1;
+      b_got_any := true;
       expected := (expected + 1) % SEQ_MOD;
       expected_app := (expected_app + 1) % APP_MOD;
       nak_blocked := false;
@@ -238,8 +292,8 @@ end;
 procedure receive_ack(m: msg_t);
 var acked: seq_t;
 begin
+  take_credit(SIDE_A, m);
   if link[SIDE_A].state = ACTIVE then
-    peer_freed := m.credit;
     acked := seq_sub((m.ack + 1) % SEQ_MOD, base);
     if acked <= seq_sub(next_seq, base) then
       if acked > 0 then
@@ -260,6 +314,7 @@ procedure start_retrain();
 begin
   for s: side_t do
     link[s].state := TRAIN;
+    link[s].heard := false;
     link[s].init_due := false;
     link[s].reply_due := false;
     flush_chan(s);
@@ -308,7 +363,7 @@ ruleset s: side_t do
       k < chan[s].count & faults < MAX_FAULTS
     ==>
       faults := faults + 1;
-      if s = SIDE_A & link[SIDE_B].state = ACTIVE & !nak_blocked then
+      if s = SIDE_A & link[SIDE_B].state != TRAIN & !nak_blocked then
         nak_pending := true;
         nak_blocked := true;
       endif;
@@ -357,6 +412,7 @@ begin
     replay_ptr := next_seq;
     next_app := (next_app + 1) % APP_MOD;
     sent_cnt := (sent_cnt + 1) % CNT_MOD;
+    a_sent_any := true;
 endrule;
 
 rule "send replay"
@@ -374,8 +430,12 @@ begin
     replay_ptr := (replay_ptr + 1) % SEQ_MOD;
 endrule;
 
+-- the timer expires only with nothing in flight either way, which keeps the
+-- model within its time; an expiry with flits or acks in flight is checked in
+-- model/flit_tx.m and by the go-back-N proof
 rule "replay timer expires"
   link[SIDE_A].state = ACTIVE & base != next_seq
+  & chan[SIDE_A].count = 0 & chan[SIDE_B].count = 0
 ==>
   if replay_count = REPLAY_LIMIT then
     start_retrain();
@@ -412,6 +472,7 @@ begin
     m.ack := (expected + SEQ_MOD - 1) % SEQ_MOD;
     m.nak := nak_pending;
     m.credit := freed_cnt;
+    m.sync := sync;
     push(SIDE_B, m);
     nak_pending := false;
     ack_news := false;
@@ -431,6 +492,7 @@ begin
   m.ack := (expected + SEQ_MOD - 1) % SEQ_MOD;
   m.nak := false;
   m.credit := freed_cnt;
+  m.sync := sync;
   push(SIDE_B, m);
 endrule;
 
@@ -454,10 +516,13 @@ startstate
     link[s].state := TRAIN;
     link[s].fresh := true;
     link[s].seen := false;
+    link[s].heard := false;
     link[s].init_due := false;
     link[s].reply_due := false;
     flush_chan(s);
   endfor;
+  a_sent_any := false;
+  b_got_any := false;
   flush_side(SIDE_A);
   flush_side(SIDE_B);
 endstartstate;
@@ -481,6 +546,16 @@ invariant "credit conservation"
    & !link[SIDE_A].fresh & !link[SIDE_B].fresh)
   ->
   cnt_sub(sent_cnt, freed_cnt) = (occupancy + seq_sub(next_seq, expected)) % CNT_MOD;
+
+-- a side is ACTIVE only while the receive state of B belongs to the transmit
+-- epoch of A, so no handshake completes on an INIT of a previous epoch
+invariant "one epoch when active"
+  (link[SIDE_A].state = ACTIVE | link[SIDE_B].state = ACTIVE) -> sync;
+
+-- A holds no credit count that B sent while B's receive state belonged to an
+-- earlier epoch of A
+invariant "credit of the current epoch"
+  credit_sync;
 
 -- once faults stop, the link comes up and every flit is delivered
 liveness "link up and drained"

@@ -218,6 +218,8 @@ module bl_d2d #(
   logic init_req;
   logic init_fresh;
   logic init_seen;
+  logic init_heard;
+  logic credit_enable;
   logic init_sent;
   logic rx_init_valid;
   init_msg_t rx_init_msg;
@@ -460,6 +462,7 @@ module bl_d2d #(
     .i_init_req        (init_req),
     .i_init_fresh      (init_fresh),
     .i_init_seen       (init_seen),
+    .i_init_heard      (init_heard),
     .i_local_limits    (local_limits),
     .o_init_sent       (init_sent),
     .i_flush           (flush),
@@ -490,6 +493,7 @@ module bl_d2d #(
     .i_phy_rx_data   (i_phy_rx_data),
     .i_rx_enable     (rx_enable),
     .i_flush         (flush),
+    .i_credit_enable (credit_enable),
     .o_piece_valid   (piece_valid),
     .o_piece_hdr     (piece_hdr),
     .o_piece_first   (piece_first),
@@ -563,7 +567,9 @@ module bl_d2d #(
     .o_init_req       (init_req),
     .o_init_fresh     (init_fresh),
     .o_init_seen      (init_seen),
+    .o_init_heard     (init_heard),
     .i_init_sent      (init_sent),
+    .o_credit_enable  (credit_enable),
     .i_cfg_reserve    (cfg.reserve),
     .i_cfg_reserve_sum(cfg.reserve_sum),
     .i_cfg_pool_cap   (cfg.pool_cap),

@@ -9,6 +9,7 @@ module bl_flit_rx #(
   input  logic [bl_pkg::PHY_WIDTH-1:0]                                i_phy_rx_data,
   input  logic                                                        i_rx_enable,
   input  logic                                                        i_flush,
+  input  logic                                                        i_credit_enable,
 
   output logic                                                        o_piece_valid,
   output bl_pkg::seg_hdr_t                                            o_piece_hdr,
@@ -232,8 +233,10 @@ module bl_flit_rx #(
   end
 
   // credit counts, one gated group per class, with the three sources selected
-  // one-hot so that a flush or reset, which selects none, loads zero
-  assign credit_take = good && !i_flush && i_rst_n;
+  // one-hot so that a flush or reset, which selects none, loads zero. A fresh
+  // side takes no counts (i_credit_enable low), so it holds the zeros of its
+  // fresh start until it is resuming.
+  assign credit_take = good && !i_flush && i_rst_n && i_credit_enable;
   assign vector_ack = credit_take && is_ack;
   assign vector_init = credit_take && is_init;
   assign field_load = credit_take && !is_ack && !is_init;
@@ -370,6 +373,7 @@ module bl_flit_rx #(
     o_init_msg.fresh = flit_r[0];
     o_init_msg.seen = flit_r[1];
     o_init_msg.active = flit_r[5];
+    o_init_msg.heard = flit_r[6];
     o_init_msg.limits.tunnel_en = flit_r[2];
     o_init_msg.limits.time_en = flit_r[3];
     o_init_msg.limits.lp_en = flit_r[4];

@@ -43,6 +43,7 @@ module bl_flit_tx #(
   input  logic                                             i_init_req,
   input  logic                                             i_init_fresh,
   input  logic                                             i_init_seen,
+  input  logic                                             i_init_heard,
   input  bl_pkg::limits_t                                  i_local_limits,
   output logic                                             o_init_sent,
   input  logic                                             i_flush,
@@ -303,7 +304,8 @@ module bl_flit_tx #(
       init_payload[INIT_CREDIT_BYTE+n] = i_local_credit[n];
     end
     init_payload[0] = {
-      2'b00,
+      1'b0,
+      i_init_heard,
       link_active,
       i_local_limits.lp_en,
       i_local_limits.time_en,

@@ -20,7 +20,9 @@ module bl_link #(
     output logic              o_init_req,
     output logic              o_init_fresh,
     output logic              o_init_seen,
+    output logic              o_init_heard,
     input  logic              i_init_sent,
+    output logic              o_credit_enable,
 
     input  logic            [bl_pkg::MAX_CHANNELS-1:0][bl_pkg::RESERVE_WIDTH-1:0] i_cfg_reserve,
     input  logic            [                     7:0]                            i_cfg_reserve_sum,
@@ -62,6 +64,8 @@ module bl_link #(
   logic fresh_nxt;
   logic seen_r;
   logic seen_nxt;
+  logic heard_r;
+  logic heard_nxt;
   logic train_req_r;
   logic train_done_r;
   logic init_pending_r;
@@ -114,9 +118,14 @@ module bl_link #(
   assign msg_valid = i_init_valid && linked;
 
   always_comb begin
-    msg_agree = (fresh_r == i_init_msg.fresh)
+    // a fresh side with seen clear agrees with seen set only when the sender has
+    // heard from it since the sender's last training: a reset or restart of this
+    // side retrained both sides, and an INIT without heard may acknowledge this
+    // side's previous epoch
+    msg_agree = ((fresh_r == i_init_msg.fresh)
       || (!fresh_r && i_init_msg.fresh && i_init_msg.seen)
-      || (fresh_r && seen_r && !i_init_msg.fresh);
+      || (fresh_r && seen_r && !i_init_msg.fresh))
+      && !(fresh_r && !seen_r && i_init_msg.seen && !i_init_msg.heard);
     msg_peer_reset = !fresh_r && i_init_msg.fresh && !i_init_msg.seen;
     // a fresh side that has seen its peer flushes on a fresh INIT without seen, but does
     // not count it. crossed first INITs look the same as a peer reset during the
@@ -225,6 +234,10 @@ module bl_link #(
       answer = 1'b0;
       latch_peer = 1'b0;
     end
+
+    // heard from the peer since the last training
+    heard_nxt = (heard_r || msg_valid)
+      && (state_nxt == LINK_INIT || state_nxt == LINK_ACTIVE || state_nxt == LINK_LP);
   end
 
   // INIT requests
@@ -302,6 +315,7 @@ module bl_link #(
       state_r <= LINK_DOWN;
       fresh_r <= 1'b1;
       seen_r <= 1'b0;
+      heard_r <= 1'b0;
       train_req_r <= 1'b0;
       train_done_r <= 1'b0;
       init_pending_r <= 1'b0;
@@ -320,6 +334,7 @@ module bl_link #(
       state_r <= state_nxt;
       fresh_r <= fresh_nxt;
       seen_r <= seen_nxt;
+      heard_r <= heard_nxt;
       train_req_r <= state_nxt != LINK_DOWN && state_nxt != LINK_RETRAIN;
       train_done_r <= i_phy_train_done;
       init_pending_r <= init_pending_nxt;
@@ -397,6 +412,10 @@ module bl_link #(
   assign o_init_req = init_req_r;
   assign o_init_fresh = fresh_r;
   assign o_init_seen = seen_r;
+  assign o_init_heard = heard_r;
+  // a fresh side has sent no DATA since its fresh start, so its peer's counts
+  // for it are zero; it takes none, and any count from an older epoch stays out
+  assign o_credit_enable = !fresh_r;
   // LP is shown once the PHY has acknowledged, so the transmitter keeps its
   // refresh timer running while the request waits
   assign state_view = (state_r == LINK_LP && !lp_quiet_r) ? LINK_ACTIVE : state_r;

@@ -145,6 +145,7 @@ package bl_pkg;
   typedef struct packed {
     limits_t limits;
     logic [WIRE_SEQ_WIDTH-1:0] expected_seq;
+    logic heard;
     logic active;
     logic seen;
     logic fresh;
