@@ -109,8 +109,14 @@ module bl_flit_tx_credit (
   credit_vec_t credit_prev_r;
   logic flush_r;
 
+  // the previous counts are the reset values in the cycle after a reset,
+  // however short, as low_r is
   always_ff @(posedge i_clk) begin
-    credit_prev_r <= i_local_credit;
+    if (!i_rst_n) begin
+      credit_prev_r <= '0;
+    end else begin
+      credit_prev_r <= i_local_credit;
+    end
     flush_r <= i_flush;
   end
 
