@@ -34,25 +34,27 @@ that a state does not expect is an error.
    * - replays without progress before a retrain
      - 2
 
-It checks that every DATA flit is delivered once and in order within an
-epoch, that no segment arrives without a free slot, that the transmitter never
-holds more than the window, that credits in use plus segments in flight plus
-slots held stay constant while both sides are ACTIVE in one epoch, and that
-from every reachable state the link can come up and deliver everything
-(a Rumur liveness property). Ghost state follows whether B's receive state
-belongs to A's current transmit epoch (A has sent nothing since its last
-flush, or B has taken nothing since its own), and two invariants use it: no
-side is ACTIVE while B's receive state belongs to an earlier epoch of A, so
-no handshake completes on an INIT of the peer's previous epoch, and A never
-holds a credit count that B sent while its receive state did. The constants
-``HEARD_AGREE`` and ``FRESH_NO_CREDIT`` switch off the two rules of the heard
-flag. With ``HEARD_AGREE`` false, a fresh side with seen clear agrees with
-every fresh INIT with seen set, and the model fails "one epoch when active" in
-15 steps: B, fresh with seen set, takes A's DATA in INIT, A's answer to B is
-lost, A is reset, and A completes on B's next INIT, which still acknowledges
-A's previous epoch. With ``FRESH_NO_CREDIT`` false, a fresh side takes every
-count, and the model fails "credit of the current epoch": a reset A takes the
-count of an INIT that B sent before it learned of the reset.
+It checks that every DATA flit is delivered once and in order within an epoch,
+that no segment arrives without a free slot, that the transmitter never holds
+more than the window, that credits in use plus segments in flight plus slots
+held stay constant while both sides are ACTIVE in one epoch, and that from
+every reachable state the link can come up and deliver everything (a Rumur
+liveness property). Ghost state follows whether B's receive state belongs to
+A's current transmit epoch. After a flush of A it does when B has taken no
+DATA since its own last flush. After a flush of B it does when A has sent no
+DATA since its last flush, or when it did before and B had taken no DATA since
+its previous flush. Two invariants use it: no side is ACTIVE while B's receive
+state belongs to an earlier epoch of A, so no handshake completes on an INIT
+of the peer's previous epoch, and A never holds a credit count that B sent
+while its receive state belonged to one. The constants ``HEARD_AGREE`` and
+``FRESH_NO_CREDIT`` switch off the two rules of the heard flag. With
+``HEARD_AGREE`` false, a fresh side with seen clear agrees with every fresh
+INIT with seen set, and the model fails "one epoch when active" in 15 steps:
+B, fresh with seen set, takes A's DATA in INIT, A's answer to B is lost, A is
+reset, and A completes on B's next INIT, which still acknowledges A's previous
+epoch. With ``FRESH_NO_CREDIT`` false, a fresh side takes every count, and the
+model fails "credit of the current epoch": a reset A takes the count of an
+INIT that B sent before it learned of the reset.
 
 The model leaves out data in the B to A direction, the tunnel credit classes
 and the INIT period, and fires the ACK refresh only when it carries news. To
