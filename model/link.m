@@ -11,9 +11,9 @@ const
   CNT_MOD: 2;
   REPLAY_LIMIT: 2;
   MAX_FAULTS: 2;
-  -- false in either runs the rules from before the heard flag: a fresh side
-  -- with seen clear agrees with every fresh INIT with seen set, and a fresh
-  -- side takes the credit counts of every INIT and ACK it receives
+  -- each false restores a rule from before the heard flag: a fresh side with
+  -- seen clear agrees with every fresh INIT with seen set, and a fresh side
+  -- takes the credit count of every INIT and ACK it receives
   HEARD_AGREE: true;
   FRESH_NO_CREDIT: true;
 
