@@ -873,9 +873,11 @@ together, the first class can exceed the link for a few periods, and the
 bound holds for windows that start after that.
 
 A ``RATE`` write that is accepted takes effect at the channel's next refill,
-at most one period after the write, and that refill caps the kept deficit at
-59 as usual. A channel whose ``RATE`` is written to zero leaves the first
-class at once. A peer reset or a link restart clears every deficit.
+at most one period and 12 cycles after the write, and that refill counts the
+old deficit as at most 59 as usual. A channel whose ``RATE`` is written to
+zero leaves the first class at once and keeps its deficit, which it can use
+again as soon as its ``RATE`` is written to a nonzero value. A peer reset or a
+link restart clears every deficit.
 
 Tunnel segments go first, at most one per DATA flit.
 

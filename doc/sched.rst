@@ -168,8 +168,9 @@ Deficits
 
 Each channel has a signed 14-bit deficit in wire bytes. A free-running
 256-cycle period, started at reset, is split into 16-cycle slots, and slot
-``c`` refills channel ``c``, so every channel is refilled once per period. A refill sets the deficit to ``RATE[c]`` plus the old deficit, with
-the old deficit counted as at most 59 (one segment's wire bytes). A grant of
+``c`` refills channel ``c``, so every channel is refilled once per period.
+A refill sets the deficit to ``RATE[c]`` plus the old deficit, with the old
+deficit counted as at most 59 (one segment's wire bytes). A grant of
 the first class is charged the segment's wire bytes (length + 3) when the
 stage books it. A first-class grant needs a positive deficit, so the deficit
 stays between -58 and ``RATE[c]`` + 59, and it is kept while the channel has
@@ -180,7 +181,12 @@ which no grant is booked. It takes the first free cycle of its slot in which
 the stage does not follow a channel, and from the ninth cycle of the slot it
 stops stream picks while the stage is busy, as an overdue scan step does. It
 is therefore done at most about 12 cycles into its slot, while the slot
-number still names the channel.
+number still names the channel. The refill of a channel with rate zero is
+skipped, because such a channel is never in the first class and its next
+refill with a rate clamps the deficit in the same way. Each refill takes a
+free cycle that the rescan would otherwise use, so more rescan steps become
+overdue and stop picks. With all 16 channels refilled, the aligned burst of
+the ``latency`` test measured 80 cycles instead of 77.
 
 Each channel has a registered deficit flag, written by the stage with the
 credit flags. It is set when the new deficit is positive, except that a
@@ -372,8 +378,8 @@ free inputs of the module.
        ``i_flush`` is low. A stream grant needs the channel's reserved flag,
        or its pool flag and the shared pool flag, and takes the class by the
        rule of ``bl_sched`` (reserved first). A tunnel grant needs its class
-       flag. A charged grant needs the channel's deficit flag. The rate and
-       length inputs of the stage are free.
+       flag. A charged grant needs the channel's deficit flag. The rate,
+       rated and length inputs of the stage are free.
    * - wire
      - a count per class of segments granted and not yet received. In each
        cycle one of them can arrive at the receiver or be dropped.
@@ -420,7 +426,7 @@ free inputs of the module.
 Reset is applied in the first cycle only. The table is clock-gated, so the
 proof runs in SymbiYosys multiclock mode, in which one step is half a clock
 cycle. It passes by k-induction at a depth of 16 steps (8 clock cycles), so
-the result is unbounded, in about 20 s with ``smtbmc yices``. The flag and
+the result is unbounded, in about 35 s with ``smtbmc yices``. The flag and
 pool-estimate properties are the invariants that make the induction close.
 
 Three faults planted by hand in copies of the units were each caught in the
@@ -438,10 +444,11 @@ input with ``$urandom`` on the fixed seeds 1 to 4, keeps every assumption, and
 runs 20,000 cycles per seed with phases of slow credit return that fill the
 pool. An assumption that fires fails the run as an assertion does, and a seed
 whose run makes no pool grant, no tunnel grant or no flush, or never finds
-the pool full, also fails. Each seed makes 3,300 to 4,300 stream grants, 560
-to 1,270 of them on pool credit, and 55 to 80 flushes. The first fault listed
-above fires ``reserved_flags_sound`` within 25 cycles on every seed, and the
-fourth fires ``reserved_first_flags`` within 220 cycles on every seed.
+the pool full, also fails. Each seed makes 3,200 to 4,200 stream grants, 490
+to 1,170 of them on pool credit, and 55 to 80 flushes. The first fault listed
+above fires ``reserved_flags_sound`` or ``cap_flags_sound`` within 20 cycles
+on every seed, and the fourth fires ``reserved_first_flags`` within 15
+cycles on every seed.
 
 The proof leaves out the picker and the output stage of ``bl_sched``
 (a granted segment goes straight onto the wire, and a flush clears it), the
@@ -482,13 +489,13 @@ write value rather than inside each gated register.
      - 5,042
      - 5,012
      - 5,052
-     - 5,269
+     - 5,324
    * - ASAP7 cells (``make cells MAP=asap7``)
      - 9,102 (full ``make synth``)
      - 4,494
      - 4,126
      - 4,484
-     - 4,548
+     - 4,668
    * - flip-flops
      - 1,245
      - 785

@@ -15,6 +15,7 @@ module bl_sched_credit_props (
   input logic                          i_write_wait,
   input logic                          i_write_channel,
   input logic [bl_pkg::RATE_WIDTH-1:0] i_rate,
+  input logic [                   1:0] i_rated,
   input logic                          i_link_active,
   input logic                          i_flush,
 
@@ -130,6 +131,7 @@ module bl_sched_credit_props (
     .o_busy         (stage_busy),
     .o_step_due     (stage_step_due),
     .i_rate         (i_rate),
+    .i_rated        (i_rated),
     .i_peer_credit  (peer_credit),
     .i_peer_limits  (peer_limits),
     .o_reserved_ok  (reserved_ok),

@@ -15,6 +15,7 @@ module tb_sched_credit;
   logic write_wait;
   logic write_channel;
   logic [RATE_WIDTH-1:0] rate;
+  logic [1:0] rated;
   logic link_active;
   logic flush;
   logic [1:0][RESERVE_WIDTH-1:0] reserve;
@@ -39,6 +40,7 @@ module tb_sched_credit;
     .i_write_wait   (write_wait),
     .i_write_channel(write_channel),
     .i_rate         (rate),
+    .i_rated        (rated),
     .i_link_active  (link_active),
     .i_flush        (flush),
     .i_reserve      (reserve),
@@ -110,6 +112,7 @@ module tb_sched_credit;
     write_wait = chance(5);
     write_channel = 1'($urandom);
     rate = RATE_WIDTH'($urandom % (RATE_CAP + 1));
+    rated = 2'($urandom);
 
     // phases of slow credit return fill the pool
     if (chance(2)) begin

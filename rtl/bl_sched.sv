@@ -199,6 +199,7 @@ module bl_sched #(
     .o_busy         (stage_busy),
     .o_step_due     (step_due),
     .i_rate         (stage_rate),
+    .i_rated        (rated),
     .i_peer_credit  (i_peer_credit),
     .i_peer_limits  (i_peer_limits),
     .o_reserved_ok  (reserved_ok),

@@ -24,6 +24,7 @@ module bl_sched_stage #(
   output logic                          o_busy,
   output logic                          o_step_due,
   input  logic [bl_pkg::RATE_WIDTH-1:0] i_rate,
+  input  logic [      NUM_CHANNELS-1:0] i_rated,
 
   input bl_pkg::credit_vec_t i_peer_credit,
   input bl_pkg::limits_t     i_peer_limits,
@@ -127,12 +128,15 @@ module bl_sched_stage #(
     end
   end
 
-  // a refill takes a free stage cycle and stops stream picks only from the
+  // A refill takes a free stage cycle and stops stream picks only from the
   // middle of its 16-cycle slot, so the slot number still names its channel
-  // when the stage gets to it
+  // when the stage gets to it. A channel with rate zero is never in the first
+  // class and its refill would only clamp the deficit that its next refill
+  // with a rate clamps again, so it is skipped to leave the cycle to the scan.
   assign slot = period_r[PERIOD_WIDTH-1:SLOT_WIDTH];
   assign refill_urgent = refill_wait_r && period_r[SLOT_WIDTH-1];
-  assign refill_due = period_r[SLOT_WIDTH-1:0] == '0 && 32'(slot) < NUM_CHANNELS;
+  assign refill_due = period_r[SLOT_WIDTH-1:0] == '0 && 32'(slot) < NUM_CHANNELS
+      && i_rated[CHANNEL_WIDTH'(slot)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
