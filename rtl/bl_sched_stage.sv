@@ -128,11 +128,11 @@ module bl_sched_stage #(
     end
   end
 
-  // A refill takes a free stage cycle and stops stream picks only from the
+  // a refill takes a free stage cycle and stops stream picks only from the
   // middle of its 16-cycle slot, so the slot number still names its channel
-  // when the stage gets to it. A channel with rate zero is never in the first
-  // class and its refill would only clamp the deficit that its next refill
-  // with a rate clamps again, so it is skipped to leave the cycle to the scan.
+  // when the stage gets to it. Rate-zero channels are skipped to leave their
+  // cycles to the scan, because their next refill with a rate clamps the
+  // deficit in the same way.
   assign slot = period_r[PERIOD_WIDTH-1:SLOT_WIDTH];
   assign refill_urgent = refill_wait_r && period_r[SLOT_WIDTH-1];
   assign refill_due = period_r[SLOT_WIDTH-1:0] == '0 && 32'(slot) < NUM_CHANNELS
