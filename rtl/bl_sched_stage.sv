@@ -24,6 +24,7 @@ module bl_sched_stage #(
   output logic                          o_busy,
   output logic                          o_step_due,
   input  logic [bl_pkg::RATE_WIDTH-1:0] i_rate,
+  input  logic [      NUM_CHANNELS-1:0] i_rated,
 
   input bl_pkg::credit_vec_t i_peer_credit,
   input bl_pkg::limits_t     i_peer_limits,
@@ -129,10 +130,13 @@ module bl_sched_stage #(
 
   // a refill takes a free stage cycle and stops stream picks only from the
   // middle of its 16-cycle slot, so the slot number still names its channel
-  // when the stage gets to it
+  // when the stage gets to it. Rate-zero channels are skipped to leave their
+  // cycles to the scan, because their next refill with a rate clamps the
+  // deficit in the same way.
   assign slot = period_r[PERIOD_WIDTH-1:SLOT_WIDTH];
   assign refill_urgent = refill_wait_r && period_r[SLOT_WIDTH-1];
-  assign refill_due = period_r[SLOT_WIDTH-1:0] == '0 && 32'(slot) < NUM_CHANNELS;
+  assign refill_due = period_r[SLOT_WIDTH-1:0] == '0 && 32'(slot) < NUM_CHANNELS
+      && i_rated[CHANNEL_WIDTH'(slot)];
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
