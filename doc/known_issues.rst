@@ -24,28 +24,31 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        about 700 cells, so only offset 0 occurs on the wire between two
        instances. The receiver's extraction at every offset from 0 to 53 is
        checked by ``make unit-flit_rx_unpack``.
-   * - Tests ``rate_weights`` and ``rate_weights_eight`` fail: programmed
-       rates are not met when every channel is backlogged
-     - Each backlogged channel gets an equal share whatever its rate. With
-       RATE 1,400 on channels 0 and 1 and 200 on the other 14, every channel
-       delivers about 410 bytes per 256 cycles. With channels 0 to 7 only,
-       1,433 on channel 0 and 500 on the others, every channel delivers
-       about 836. A visit ends when the channel's two-entry descriptor queue
-       runs dry, and its unused budget is dropped, so every visit carries
-       about two segments whatever the rate.
-   * - Planted fault row 33 survives and is waived
-     - It inverts the visit budget check of ``bl_sched``, which only the
-       rate weighting tests can see, and they fail on the design itself.
-       Row 4 is the other waived row (``dv/tests/cases/mutants.tsv``).
-   * - A backlogged egress port beside 15 busy ports with random stalls
-       takes 0.63 to 0.86 beats per cycle against 7 in 8
-       (``make unit-rxbuf``, seeds 101 to 112)
-     - Its segment boundaries cost cycles, because its last beat, its next
-       fetch and its next lane binding each compete with the other ports.
-       Keeping the lane across segments reached 0.84 to 0.90 but failed
-       timing at the RX buffer's link and metadata read address. The seeds
-       that run this phase alone are listed as known failures, and seeds 1
-       to 12 run every other phase.
+   * - Planted fault row 41 survives and is waived
+     - It sets the tunnel request credit flag of ``bl_sched`` in the cycle
+       after a reset or flush, in which the draining planner offers no
+       tunnel grant, so no test can see it. Row 4 is the other waived row
+       (``dv/tests/cases/mutants.tsv``).
+   * - A backlogged egress port beside 15 busy ports takes under 7 beats
+       in 8 cycles, the RX buffer's target. Tests ``egress_share_15`` and
+       ``egress_share_13`` fail at 0.46 and 0.47 beats per cycle
+       (``make top``), and the unit testbench measures 0.54 to 0.86 over
+       every port (``make unit-rxbuf``, seeds 101 to 112, shared-rate phase
+       per port)
+     - Ready ports now share the fetch and the lanes in rotating order, so
+       the figure no longer falls with the channel number, but each segment
+       boundary of the backlogged port still costs cycles in bank and lane
+       contention with the other ports. Reaching the target needs a
+       structural change, such as fetching the next segment earlier or
+       keeping the lane across segments, which failed timing at the link
+       and metadata read address when it was tried. Both tests and the unit
+       seeds are listed as expected failures with their messages.
+   * - The longest wait of a ready egress port with a stored segment is a
+       tested figure
+     - The interface states 128 cycles, and the unit testbench measures 38
+       to 78 cycles after every port is released at once (``egress_wait_all``
+       passes at the top level). The turn port takes a free lane only when
+       its first bank fits, so the bound does not hold by construction.
    * - The latency target holds with little margin
      - The top-level tests measure 77 to 78 cycles against 80 on their
        seeds, and ``sparse_samples`` measured 80 to 81 cycles on seed 2 in
@@ -60,8 +63,17 @@ place yet, or a weakness found by reasoning. The README carries the same list.
    * - The scheduler can take about 144 cycles to see returned credit under
        full load
      - Idle channels are rescanned one per cycle and the pool estimate lags
-       by up to two sweeps. A channel programmed below 59 bytes per 256
-       cycles gets one segment per visit, which is more than its rate.
+       by up to two sweeps.
+   * - The rate guarantee rests on an argument and simulation, not a proof
+     - The interface states at least (n - 1) x RATE - 117 wire bytes over n
+       periods under stated conditions. The rate tests check every window of
+       17 periods and 128 cycles against 15 x RATE, so they would miss a
+       shortfall of under about 14%.
+   * - Refills cost the latency margin when every channel is rated
+     - A refill takes a free scheduler cycle that the credit rescan would
+       otherwise use. With all 16 channels rated, the aligned latency burst
+       measured 80 cycles in a trial run, against 77 with rate zero, which
+       is what the latency tests program.
    * - The go-back-N progress property is bounded at depth 36
        (``make formal``)
      - It did not close by induction within five minutes.
@@ -82,15 +94,20 @@ place yet, or a weakness found by reasoning. The README carries the same list.
    * - The far side of the register tunnel has no timeout of its own
      - A far subordinate that never answers blocks its slot, and later
        accesses then time out at the near side.
-   * - A read accepted behind a write address waits for that write's data
-     - A manager that holds back W until a read completes deadlocks the
-       subordinate port.
+   * - A DATA flit that carries a tunnel request carries nothing else
+     - The flit closes after the request, so that a request whose access
+       ends before the flit starts can be dropped whole. Register traffic
+       beside saturated streams costs up to one flit per request.
    * - ``CNT_TIME_DROPPED`` infers a lost TIME flit from a gap in frame times
      - The receiver does not report the kind of a flit with a bad CRC, so
        several lost TIME flits in a row count as one.
    * - Far frame pulses must be at least 19 cycles apart
      - A good TIME flit that arrives within 19 cycles of the previous one
        replaces it before the shared adder has updated every output.
+   * - A restarted side relies on the PHY retraining both sides
+     - The heard flag of an INIT is cleared when a side leaves training, so a
+       PHY that stays trained through a side's reset or restart, against
+       the interface's rule, would let a stale INIT through.
    * - A side whose peer never requests low power leaves its request at
        every send window
      - While the PHY has not acknowledged, the request drops for a few

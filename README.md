@@ -26,9 +26,10 @@ low-power idle and an APB4 register file. One instance,
   TLAST, at 56 bytes and on the hold timer.
 - A 4 KiB segment buffer in four skewed banks with a write arbiter per bank
   and a read allocator.
-- Deficit round-robin by programmed rate (rates are not met when every
-  channel is backlogged, see the known issues), reserved and shared-pool
-  credits with a per-channel cap, and the 80% admission check.
+- Deficit round-robin with deficits refilled by time from the programmed
+  rates (wire bytes per 256 cycles) and the spare capacity shared
+  round-robin, reserved credit spent before shared-pool credit, a
+  per-channel pool cap, and the 80% admission check.
 - Flit assembly in a three-flit buffer with the piece rule, fresh ack and
   credit fields, one pipelined CRC-32 tree shared by both beats, sequence
   numbers and ACK flits with the full credit vector.
@@ -42,11 +43,13 @@ low-power idle and an APB4 register file. One instance,
   with one 8-byte funnel shift, one output register per port and cumulative
   credit counters.
 - Link bring-up through the PHY training handshake, the three-step INIT
-  handshake with fresh, seen and active flags, retrain, peer-reset flush and
+  handshake with fresh, seen, heard and active flags, retrain, peer-reset flush and
   low-power idle through the PHY handshake, with the ACK refresh kept running
   until the PHY acknowledges low power.
 - The AXI4-Lite register tunnel: up to four ordered accesses with 8-bit tags,
-  timeouts, stale-response discard and a pipelined manager on the far die.
+  a write taken with its address and data together so that a read never
+  waits on W, timeouts, withdrawal of requests whose access has ended,
+  stale-response discard and a pipelined manager on the far die.
 - Frame-time transfer: TIME flits after each local frame pulse, the two-way
   offset with the programmed asymmetry correction, and the remote frame pulse
   extrapolated with the programmed period.
@@ -62,7 +65,8 @@ describe the units, the protocol models, the review and the verification.
 
 Test command: `make ci`
 
-`make ci` runs `lint` (Verilator `-Wall` and slang on the five shipped builds),
+`make ci` runs `lint` (Verilator `-Wall` and slang `-Werror` on each of the
+five shipped builds with that build's options),
 `elab` (Yosys on the five builds: no latch, loop, undriven or multiply driven
 net), `formal` (SymbiYosys, and the proof properties as concurrent SVA in
 Verilator), `coverage` and `mutants`. `coverage` builds the unit testbenches
@@ -71,7 +75,10 @@ Verilator coverage, runs every test of `make test` on them once with the
 same pass rules, and fails below 90% of lines or branches of `rtl/`, on an
 unhit cover point or on a stale waiver (`dv/tests/coverage_waivers`).
 `mutants` runs the 30 planted faults of `dv/tests/cases/mutants.tsv`, which
-are deliberate test bugs, each on its own copy of `rtl/`. `make test` runs
+are deliberate test bugs, each on its own copy of `rtl/`. A test listed in
+`dv/tests/known_issues.txt` (or a unit seed in its testbench's list) is an
+expected failure only when it ends with its listed error message and no
+other error, assertion or time-out. `make test` runs
 the same tests without coverage, `make model` the Murphi models, `make synth`
 the synthesis and `make cells UNIT=<unit>` a quick cell count of one unit
 (`MAP=asap7` maps it on the ASAP7 libraries), all outside CI. The tools are
@@ -85,12 +92,16 @@ OpenROAD flow scripts with the ASAP7 platform.
 | payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 93.7% | `make top` (test `efficiency`) |
 | worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 77 cycles (mean 47.7), no paced source sees TREADY low | `make top` (test `latency`) |
 | the same with TIME flits inside the bursts | at most 80 cycles | 77 cycles | `make top` (test `latency_time`) |
-| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,634 to 1,696 | `make top` (test `rate_quad`) |
-| five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,335 to 1,355 | `make top` (test `rate_five`) |
+| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,645 to 1,687 | `make top` (test `rate_quad`) |
+| five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,253 to 1,384 | `make top` (test `rate_five`) |
+| every channel backlogged, RATE 1,400 on channels 0 and 1 and 200 on the others; every window of 17 periods and 128 cycles at egress | at least 15 x RATE wire bytes (21,000 and 3,000) | at least 25,147 and 4,323 | `make top` (test `rate_weights`) |
+| channels 0 to 7 backlogged, RATE 1,433 on channel 0 and 500 on the others; the same windows | at least 21,495 and 7,500 wire bytes | at least 27,341 and 12,226 | `make top` (test `rate_weights_eight`) |
 | other channels' throughput with one egress port stalled | 20 bytes per cycle | 25.0 | `make top` (test `stalled_egress`) |
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
 | one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
 | one egress port with TREADY always high, alone and after a peer reset | at least 0.95 beats per cycle | 1.00 beats per cycle | `make top` (tests `one_channel_rate`, `rate_after_reset`) |
+| a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles | 0.46 (port 15) and 0.47 (port 13) at the top level, 0.54 to 0.86 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`), `make unit-rxbuf` (seeds 101 to 112) |
+| longest wait of a ready egress port with a stored segment, every port released at once | at most 128 cycles | 55 cycles | `make top` (test `egress_wait_all`) |
 | line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.7% of branches, 14 of 14 cover points | `make coverage` |
 | planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 33) | `make mutants` |
 | read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
