@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before and during design by reviewers who had no
 part in it. Each row gives the failing case, its severity, the fix and the
 test or run that covers it. A cover that is not yet in place is marked as
-open, and the row also stands in the known-issues list of the README.
+open.
 
 First review
 ------------
@@ -278,11 +278,14 @@ model and trial mappings.
      - ``make unit-ingress`` (the exact case, and full descriptor queues);
        ``make top`` test ``close_two_blocked`` (the channel's credit blocked).
 
-Rate scheduling review
-----------------------
+Third area pass and rate scheduling
+-----------------------------------
 
-The scheduler was reviewed against the requirements after the second area
-pass, with the top-level rate results.
+After the second area pass the RTL and the synthesis figures were studied for
+structural savings, and the scheduler and the top-level results were read
+against the requirements. The plan for a third area pass and the revised
+scheduler were then reviewed again (rows 22 to 25). The third area pass was
+not built, so the rows on its structures describe the design as it stands.
 
 .. list-table::
    :header-rows: 1
@@ -293,6 +296,25 @@ pass, with the top-level rate results.
      - severity
      - fix
      - cover
+   * - 17
+     - The structures the design needs (ingress ports with skid buffers,
+       compaction and close logic, egress output registers, the 256-bit
+       flit path and the other units) come to an estimated floor of about
+       63,000 cells. Below 40,000 would need per-port datapaths shared in
+       time, which one beat per cycle per port and a stalled port stopping
+       only its own channel rule out.
+     - high
+     - None. The target stays missed at about 86,000 cells. The last
+       structural pass of the plan (half-flit assembly ring with headers
+       merged at the read, descriptors pushed when complete, credit news
+       from free strobes) was not built, and the design keeps the three-flit
+       assembly buffer, descriptors pushed at the close and dirty-bit credit
+       news. A 4-byte alignment of segment headers was rejected, because it
+       spends two points of the efficiency margin and changes the wire
+       format.
+     - ``make synth`` (cells per unit) and ``make cells MAP=asap7`` (main
+       blocks, see Synthesis, Results). Open: the floor account in
+       Synthesis.
    * - 18
      - RATE 1,400 on channels 0 and 1 and 200 on the other 14, all
        backlogged: every channel delivers about 410 bytes per 256 cycles,
@@ -307,3 +329,86 @@ pass, with the top-level rate results.
        ``rate_quad``, ``rate_five`` and ``one_channel_rate``. Open: top-level
        tests with changing load, a ``RATE`` write while running, rate-zero
        channels beside rated ones and a channel whose credit is blocked.
+   * - 19
+     - The latency tests measured 77 to 78 cycles on their seeds, but
+       ``sparse_samples`` measured 80 and 81 cycles on another seed, so a
+       figure from one seed does not show the target met.
+     - high
+     - Not taken. ``latency``, ``latency_time`` and ``sparse_samples`` still
+       run one seed each in the top-level test list.
+     - Open: the three tests on at least eight seeds each, with the worst
+       over all seeds as the figure.
+   * - 20
+     - ``tunnel_offsets`` requires tunnel headers at offsets 1 to 51, but the
+       transmitter opens a flit for every tunnel segment, so only offset 0
+       occurs on the wire, while the receiver keeps its extraction at every
+       offset (about 1,550 cells).
+     - medium
+     - Not taken. The interface specification still allows a tunnel segment
+       at any header offset, so the receiver keeps its extraction and no
+       offset counts as a protocol error.
+     - ``make unit-flit_rx_unpack`` (tunnel headers at every offset from 0
+       to 53). Open: ``tunnel_offsets`` was not rewritten and still fails its
+       coverage of offsets 1 to 51 (a known issue).
+   * - 21
+     - A manager sends AW, then AR, and holds W until the read returns, which
+       AXI4-Lite allows. The subordinate queued the write on its address and
+       held the read behind it, so neither completed.
+     - medium
+     - AWREADY and WREADY are raised together, only while AWVALID and WVALID
+       are both high, and ARREADY does not depend on the write channels, so
+       a write takes its queue entry only with its data.
+     - ``make top`` tests ``tunnel_hold_w_one`` and ``tunnel_hold_w_four`` (W
+       held until the read's R handshake, with one and with four write
+       addresses).
+   * - 22
+     - In the half-flit ring of the plan, a segment header at payload offset
+       26 or 27 listed only in half 0 sends its bytes past offset 27 in beat
+       1 as old store bytes, and the CRC, computed after the merge, passes
+       them.
+     - high
+     - None needed while the ring is not built. Headers are written into the
+       three-flit assembly buffer in the grant cycle and the beat read port
+       only reads the buffer, so a header across the beat boundary goes out
+       whole.
+     - Open: a directed top-level test with headers at offsets 26 and 27,
+       and a transmit unit test over every header offset.
+   * - 23
+     - A backlogged channel's region is full and its port waits to write
+       word 0. Segments A (words 0 to 3) and B (word 4) are both in the read
+       window and B finishes first. A head loaded with B's end frees A's
+       words, and the port overwrites them before A is sent.
+     - high
+     - None needed. An entry is ready only when no older entry of its
+       channel is in the window, so the segments of a channel are read in
+       push order, and ``region_head`` advances only by the words read or
+       discarded.
+     - ``make formal`` (read-allocator proof, at most one ready entry per
+       channel) and the assertion ``a_in_order`` in ``bl_segbuf_rd_alloc``
+       (every read starts at the region head) in every simulation.
+   * - 24
+     - 16 phase-aligned paced channels close 44-byte segments together, 752
+       wire bytes in 14 flits. They queue for 27 cycles against the budget
+       of 25, and the egress lanes can add one more. The estimate of 78 to
+       81 cycles matches the 80 and 81 measured on another seed of
+       ``sparse_samples``.
+     - high
+     - Not taken. The fixed pipeline stages were not shortened.
+     - Open: a directed top-level test of this burst, and the latency tests
+       on a set of seeds. ``latency`` runs every source on one phase and
+       measures 77 cycles on its one seed.
+   * - 25
+     - Flit N ends with B's header at offset 41 and 30 bytes of B planned
+       into flit N+1 when a tunnel segment T is granted. Placed after B's
+       tail, T would break the offset-0 rule of the plan, and left waiting at
+       saturation it could outlast its timer.
+     - medium
+     - None needed. A waiting tunnel segment closes the open flit, here
+       after B's tail, and opens the next flit buffer at offset 0, so T waits
+       only for the flits planned ahead of it. A flit with a tunnel request
+       carries nothing else, and the receiver takes a tunnel segment at any
+       offset.
+     - The assertion ``new_flit_at_zero`` in ``bl_flit_tx_plan`` (every
+       tunnel header written at offset 0) in every simulation. Open: a
+       directed top-level test that grants a tunnel segment at saturation
+       while a straddling piece is planned.
