@@ -4,7 +4,7 @@ Design review
 The plan was reviewed twice before and during design by reviewers who had no
 part in it. Each row gives the failing case, its severity, the fix and the
 test or run that covers it. A cover that is not yet in place is marked as
-open.
+open, and the known-issues list names it.
 
 First review
 ------------

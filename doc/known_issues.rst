@@ -84,6 +84,18 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        points (duplicate, peer reset, tunnel timeout, TIME drop) are read
        from the design's own counters. One coverage waiver (the saturation
        of the replay timer) rests on reasoning, not on a proof.
+   * - The third area pass was not built, and several review covers are
+       open
+     - The half-flit assembly ring, tunnel segments only at payload offset 0
+       and descriptors pushed only when complete were planned to save about
+       8,000 to 13,000 cells and are not in the design. The design review
+       marks these covers open: the latency tests on eight or more seeds and
+       the directed aligned burst (rows 19 and 24), the rewritten
+       ``tunnel_offsets`` (row 20), a directed test of headers at offsets 26
+       and 27 (row 22), a tunnel segment granted behind a straddling piece
+       at saturation (row 25), and the rate tests with changing load, a
+       ``RATE`` write while running, rate-zero channels beside rated ones
+       and a blocked channel (row 18).
    * - Some corners have no test
      - No test writes ``RATE`` with partial strobes, ``RESERVE`` or
        ``LP_CTRL.DELAY`` during a handshake or an idle count, or
