@@ -9,15 +9,23 @@ place yet, or a weakness found by reasoning. The README carries the same list.
 
    * - issue
      - reason
-   * - 86,241 standard cells against the target of below 40,000
+   * - 85,666 standard cells against the target of below 40,000
        (``make synth``)
      - Two area passes took the design from 139,445 cells, but every unit
        is still over its budget (``synthesis.rst``):
-       ``bl_ingress`` 17,695 against 12,500, ``bl_segbuf`` 8,798 against 4,500,
-       ``bl_sched`` 4,711 against 2,000, ``bl_flit_tx`` 19,372 against 8,000,
-       ``bl_flit_rx`` 8,171 against 4,200, ``bl_rxbuf`` 18,095 against 5,500,
-       ``bl_link`` 533 against 500 and ``bl_tunnel`` 8,813 against 2,800.
-       Area-oriented mapping made the design and single blocks larger.
+       ``bl_ingress`` 17,627 against 12,500, ``bl_segbuf`` 8,877 against 4,500,
+       ``bl_sched`` 4,757 against 2,000, ``bl_flit_tx`` 18,751 against 8,000,
+       ``bl_flit_rx`` 7,786 against 4,200, ``bl_rxbuf`` 18,677 against 5,500,
+       ``bl_link`` 521 against 500 and ``bl_tunnel`` 8,617 against 2,800.
+       Area-oriented mapping made the design and single blocks larger. The
+       estimated floor of the named structures is about 63,000.
+   * - Setup slack before placement is +34.1 ps at the slow corner
+       (``make synth``)
+     - The worst path runs from an egress port's word count to the RX
+       buffer's link and metadata read address, through the fetch choice
+       that now rotates over the ports (it was +262.0 ps before).
+       Placement and routing will add wire delay that this figure does not
+       hold, and no layout of ``bl_rxbuf`` has been run.
    * - Test ``tunnel_offsets`` fails its coverage of tunnel headers at
        offsets 1 to 51
      - The transmitter opens a flit for every tunnel segment, which saves

@@ -113,23 +113,23 @@ OpenROAD flow scripts with the ASAP7 platform.
 | CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 193 per direction, no loss | `make top` (test `bit_errors`) |
 | recovered remote frame pulse at PHY latencies 8/8, 16/16 and 8/16 | within one cycle of the programmed offset | within one cycle, every pulse | `make top` (test `time_transfer`) |
 | lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 279 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
-| standard cells, SRAM macros excluded, every feature built | below 40,000 | 86,241 (first full synthesis 139,445) | `make synth` |
-| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +262.0 ps, no failing endpoint | `make synth` |
+| standard cells, SRAM macros excluded, every feature built | below 40,000 | 85,666 (first full synthesis 139,445) | `make synth` |
+| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +34.1 ps (RX buffer link and metadata read address), no failing endpoint | `make synth` |
 
 Cells by unit, from the same `make synth` run (budgets from the plan; the
 main blocks of each reworked unit are in `doc/synthesis.rst`):
 
 | unit | cells | flops | budget |
 | --- | --- | --- | --- |
-| `bl_ingress` | 17,695 | 2,728 | 12,500 |
-| `bl_segbuf` | 8,798 | 975 | 4,500 |
-| `bl_sched` | 4,711 | 798 | 2,000 |
-| `bl_flit_tx` | 19,372 | 2,004 | 8,000 |
-| `bl_flit_rx` | 8,171 | 1,857 | 4,200 |
-| `bl_rxbuf` | 18,095 | 3,303 | 5,500 |
-| `bl_link` | 533 | 131 | 500 |
-| `bl_tunnel` | 8,813 | 2,099 | 2,800 |
-| total (with 53 cells of top-level glue) | 86,241 | 13,896 | 40,000 |
+| `bl_ingress` | 17,627 | 2,728 | 12,500 |
+| `bl_segbuf` | 8,877 | 975 | 4,500 |
+| `bl_sched` | 4,757 | 934 | 2,000 |
+| `bl_flit_tx` | 18,751 | 2,007 | 8,000 |
+| `bl_flit_rx` | 7,786 | 1,857 | 4,200 |
+| `bl_rxbuf` | 18,677 | 3,323 | 5,500 |
+| `bl_link` | 521 | 132 | 500 |
+| `bl_tunnel` | 8,617 | 2,104 | 2,800 |
+| total (with 53 cells of top-level glue) | 85,666 | 14,061 | 40,000 |
 
 ## Known issues
 
