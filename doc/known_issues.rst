@@ -21,9 +21,9 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        estimated floor of the named structures is about 63,000.
    * - Setup slack before placement is +34.1 ps at the slow corner
        (``make synth``)
-     - The worst path runs from an egress port's word count to the RX
-       buffer's link and metadata read address, through the fetch choice
-       that now rotates over the ports (it was +262.0 ps before).
+     - The worst path runs from an egress port's word register to the RX
+       buffer's link and metadata read address. The same path had +262.0 ps
+       before the fetch and lane orders were made to rotate over the ports.
        Placement and routing will add wire delay that this figure does not
        hold, and no layout of ``bl_rxbuf`` has been run.
    * - Test ``tunnel_offsets`` fails its coverage of tunnel headers at
