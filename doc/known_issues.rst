@@ -40,9 +40,9 @@ place yet, or a weakness found by reasoning. The README carries the same list.
    * - A backlogged egress port beside 15 busy ports takes under 7 beats
        in 8 cycles, the RX buffer's target. Tests ``egress_share_15`` and
        ``egress_share_13`` fail at 0.46 and 0.47 beats per cycle
-       (``make top``), and the unit testbench measures 0.54 to 0.86 over
-       every port (``make unit-rxbuf``, seeds 101 to 112, shared-rate phase
-       per port)
+       (``make top``), and the unit testbench of ``make unit-rxbuf``
+       measures 0.54 to 0.86 over every port (seeds 101 to 112, each run
+       with ``+rate_shared_only +rate_port=N`` for every port)
      - Ready ports now share the fetch and the lanes in rotating order, so
        the figure no longer falls with the channel number, but each segment
        boundary of the backlogged port still costs cycles in bank and lane

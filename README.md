@@ -100,7 +100,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
 | one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
 | one egress port with TREADY always high, alone and after a peer reset | at least 0.95 beats per cycle | 1.00 beats per cycle | `make top` (tests `one_channel_rate`, `rate_after_reset`) |
-| a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles | 0.46 (port 15) and 0.47 (port 13) at the top level, 0.54 to 0.86 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`), `make unit-rxbuf` (seeds 101 to 112) |
+| a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles | 0.46 (port 15) and 0.47 (port 13) at the top level, 0.54 to 0.86 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`); the `make unit-rxbuf` testbench on seeds 101 to 112 with `+rate_shared_only +rate_port=N` for each port |
 | longest wait of a ready egress port with a stored segment, every port released at once | at most 128 cycles | 55 cycles | `make top` (test `egress_wait_all`) |
 | line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.7% of branches, 14 of 14 cover points | `make coverage` |
 | planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 33) | `make mutants` |
