@@ -65,6 +65,7 @@ include dv/tb/top.mk
 include formal/formal.mk
 include model/model.mk
 include syn/synth.mk
+include syn/pnr.mk
 include scripts/mutants.mk
 include scripts/coverage.mk
 

@@ -1,0 +1,141 @@
+# checks of one unit's layout after the flow's final report: every net
+# routed, no router DRC violation, and worst setup and hold slack at both
+# corners on the final database with its extracted parasitics. A missing file,
+# figure or section is a failure.
+set corners {WC BC}
+set results_dir $::env(RESULTS_DIR)
+set reports_dir $::env(REPORTS_DIR)
+set failures {}
+
+proc fail_check { message } {
+  lappend ::failures $message
+  puts "pnr report: FAIL $message"
+}
+
+proc read_text { path } {
+  set channel [open $path r]
+  set text [read $channel]
+  close $channel
+  return $text
+}
+
+# the flow's final report, whose worst slacks must agree with the figures below
+set finish_rpt $reports_dir/6_finish.rpt
+set flow_worst {}
+if { ![file exists $finish_rpt] } {
+  fail_check "$finish_rpt is missing"
+} else {
+  set text [read_text $finish_rpt]
+  foreach kind {max min} {
+    if { [regexp "worst slack $kind (\\S+)" $text -> value] } {
+      dict set flow_worst $kind $value
+    } else {
+      fail_check "no worst slack $kind in $finish_rpt"
+    }
+  }
+}
+
+# router DRC: the detailed router's last report lists one violation per entry
+set drc_rpt $reports_dir/5_route_drc.rpt
+set drc_count -1
+if { ![file exists $drc_rpt] } {
+  fail_check "$drc_rpt is missing"
+} else {
+  set drc_count [regexp -all -line {^\s*violation type:} [read_text $drc_rpt]]
+}
+
+source $::env(SCRIPTS_DIR)/load.tcl
+load_design 6_final.odb 6_final.sdc
+set spef $results_dir/6_final.spef
+if { ![file exists $spef] } {
+  fail_check "$spef is missing"
+} else {
+  read_spef $spef
+}
+set_propagated_clock [all_clocks]
+
+# routing: every signal net with two or more pins has wires
+set block [ord::get_db_block]
+set signal_nets 0
+set unrouted {}
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [lsearch -exact {POWER GROUND} [$net getSigType]] >= 0 } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr signal_nets
+  if { [$net getWire] eq "NULL" } {
+    lappend unrouted [$net getName]
+  }
+}
+
+puts ""
+puts "layout of $::env(DESIGN_NAME)"
+puts "  signal nets: $signal_nets, unrouted: [llength $unrouted]"
+if { $signal_nets == 0 } {
+  fail_check "no signal nets found"
+}
+if { [llength $unrouted] > 0 } {
+  fail_check "unrouted nets: [lrange $unrouted 0 9]"
+}
+if { ![design_is_routed] } {
+  fail_check "design_is_routed reports unrouted nets"
+}
+puts "  router DRC violations: $drc_count"
+if { $drc_count != 0 } {
+  fail_check "router DRC count is $drc_count"
+}
+
+puts ""
+puts "worst slack after routing (ps, extracted parasitics, propagated clock)"
+puts [format "  %-6s %10s %10s" corner setup hold]
+set worst {}
+foreach corner $corners {
+  set row {}
+  foreach kind {max min} {
+    set paths [find_timing_paths -path_delay $kind -corner $corner -group_path_count 1]
+    if { [llength $paths] == 0 } {
+      fail_check "no $kind path at corner $corner"
+      lappend row "-"
+      continue
+    }
+    set slack [[lindex $paths 0] slack]
+    lappend row [sta::format_time $slack 1]
+    if { ![dict exists $worst $kind] || $slack < [dict get $worst $kind] } {
+      dict set worst $kind $slack
+    }
+    if { $slack < 0 } {
+      set check [expr { $kind eq "max" ? "setup" : "hold" }]
+      fail_check "negative $check slack at corner $corner"
+    }
+  }
+  puts [format "  %-6s %10s %10s" $corner {*}$row]
+}
+puts "  setup violating endpoints: [sta::endpoint_violation_count max]"
+puts "  hold violating endpoints: [sta::endpoint_violation_count min]"
+foreach kind {max min} {
+  if { [dict exists $flow_worst $kind] && [dict exists $worst $kind] } {
+    set mine [sta::format_time [dict get $worst $kind] 2]
+    set theirs [dict get $flow_worst $kind]
+    puts "  flow final report, worst slack $kind: $theirs"
+    if { abs($mine - $theirs) > 0.1 } {
+      fail_check "worst slack $kind $mine differs from the flow's $theirs"
+    }
+  }
+}
+
+foreach corner $corners {
+  foreach kind {max min} {
+    report_checks -path_delay $kind -corner $corner -format full_clock_expanded \
+      -digits 1
+  }
+}
+
+puts ""
+if { [llength $failures] > 0 } {
+  puts "pnr $::env(DESIGN_NAME): FAIL ([llength $failures] checks)"
+  exit 1
+}
+puts "pnr $::env(DESIGN_NAME): PASS"
