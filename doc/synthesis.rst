@@ -9,7 +9,9 @@ worst setup paths recorded on this page. The flow is taken from
 ``$FLOW_HOME``, and every work file is written under ``build/synth``.
 
 The flow is configured by ``syn/config.mk`` and constrained by
-``syn/constraints.sdc``. The layout flow uses the same two files.
+``syn/constraints.sdc``. The layout of each unit (Layout, below) takes its
+settings from ``syn/config.mk`` through ``syn/pnr.config.mk`` and its
+constraints from the same SDC.
 
 Flow settings
 -------------
@@ -101,7 +103,7 @@ buffers high-fanout nets only during placement. The summary therefore
 reports the worst path from ``i_rst_n`` on a line of its own and then sets a
 false path from ``i_rst_n`` in its own timing session, so the list of worst
 paths contains data paths only. The exception is never written to the SDC, so
-the layout flow times the reset paths after buffering.
+``make pnr`` times the reset paths after buffering.
 
 Counting
 --------
@@ -284,3 +286,133 @@ intermediate stage of the revision. It came to 112,301 cells against 99,769
 with the flow's default mapping, and 266 endpoints failed against 226, so it
 is not used. Trial mappings of single blocks with the area script (the
 transmit assembly buffer and the receiver) also came out larger.
+
+Layout
+------
+
+``make pnr UNIT=<unit>`` takes one of the eight units, as its own top, through
+the stock flow from synthesis to detailed routing and the flow's final report
+(fill, parasitic extraction with the platform's RCX rules, timing at both
+corners), and then runs ``syn/pnr_report.tcl``. Work files are written under
+``build/pnr/<unit>``, and the summary is the log
+``build/pnr/<unit>/logs/asap7/<unit>/base/7_pnr_summary.log``. Placement and
+routing use three threads (``PNR_CORES``). ``make pnr`` without a unit runs the
+eight units one after another and then ``make gate`` (Gate-level checks), and
+fails if any of them fails.
+
+The whole design is not laid out. At 86,241 cells it is past the 40,000 cells
+up to which a block is laid out whole, and detailed routing of 60,000 ASAP7
+cells took 18 GB, more than a 24 GiB machine shared with other builds can
+give. The layout is therefore taken unit by unit.
+
+``syn/pnr.config.mk`` includes ``syn/config.mk`` and changes only the top
+(``DESIGN_NAME`` is the unit) and the hierarchy (the unit is flattened), so
+every setting in the table of flow settings applies to every unit. The SDC is
+the project's, unchanged. Its ``current_design bl_d2d`` is ignored with a
+warning (STA-0347) on a unit top, and the flow's rewritten SDC names the unit.
+
+``syn/pnr_report.tcl`` reads the final database with its extracted parasitics
+and propagated clocks and fails on any of these:
+
+* a signal net with two or more pins and no wire, or ``design_is_routed``
+  false;
+* a router DRC count other than zero, counted in the detailed router's
+  report ``5_route_drc.rpt``;
+* negative setup or hold slack at ``WC`` or ``BC``;
+* a missing file (the final report, the DRC report, the parasitics), a
+  missing worst slack in the flow's final report, or a worst slack that
+  differs from it by more than 0.1 ps.
+
+It prints the signal nets, the unrouted nets, the DRC count, the worst setup
+and hold slack at each corner, the violating endpoints and the worst path of
+each kind at each corner.
+
+A unit as top has ports that face other units, not the adapter's
+neighbours, and the SDC gives each of them the adapter's budget: 1,000 ps of
+maximum input and output delay and the minimum delays of a flop on the far
+side.
+
+* A path from a unit input to a unit output gets 500 ps. In the assembled
+  design the same path is the middle of a path from a flop of one neighbour
+  to a flop of another, and has whatever the two neighbours leave of
+  2,500 ps. A unit with such paths can fail on them alone.
+* A path from a unit input to a flop, or from a flop to a unit output, gets
+  1,500 ps less setup. In the assembled design the two halves of a path
+  between two units share one period, so two units that pass can still fail
+  together by up to 500 ps. Passing every unit does not show that the
+  assembled design meets timing; ``make synth`` times the assembled design
+  before placement only.
+* The minimum delays are referred to the ideal clock edge at the port.
+  After clock tree synthesis each flop's clock arrives later by the tree's
+  insertion delay, so every path from an input to a flop fails hold by about
+  that delay, and the flow inserts hold buffers on every such path. In the
+  assembled design the launching flop's clock has a similar delay.
+
+.. list-table:: Layout runs (``make pnr UNIT=<unit>``, 2,500 ps, WC and BC)
+   :header-rows: 1
+
+   * - unit
+     - cells after synthesis
+     - result
+   * - ``bl_link``
+     - 522
+     - stopped at clock tree synthesis. The clock reaches the flops behind
+       the unit's clock gate 187 ps (WC) and 96 ps (BC) after the port, so
+       every path from an input to a flop (131 endpoints) fails hold by up to
+       140 ps (WC) and 47 ps (BC). The flow's hold repair stops at its buffer
+       limit (RSZ-0060) after 166 buffers.
+   * - ``bl_sched``
+     - 4,577
+     - routing not complete. After global routing the worst setup slack at
+       WC is -291.8 ps, with 18 failing endpoints on the paths from the
+       descriptor inputs to ``o_desc_pop`` (785 ps against the 500 ps that
+       the SDC leaves such a path), and hold is met (+0.4 ps) after the flow
+       inserted 1,056 hold buffers (7,203 instances in all).
+   * - ``bl_tunnel``, ``bl_flit_rx``, ``bl_segbuf``, ``bl_ingress``,
+       ``bl_rxbuf``, ``bl_flit_tx``
+     - 7,956 to 19,375
+     - not run
+
+Gate-level checks
+-----------------
+
+``make gate`` runs two checks on the netlist of ``make synth``
+(``build/synth/results/asap7/bl_d2d/base/1_2_yosys.v``, or the netlist named by
+``GATE_NETLIST``). Neither synthesizes. The netlist's SRAM macros are
+simulated by ``dv/gate/bl_gate_macros.v``, which follows the pins of the
+platform's macro views and the behaviour of the RAM wrappers.
+
+``make gate-top`` builds ``tb_top`` in Verilator with the netlist in place of
+the RTL of both instances, the platform's combinational cell models and, for
+the flops and the clock gate, ``dv/gate/bl_gate_seq_vlt.v`` (the platform's
+sequential models clock their data through specify blocks, which Verilator
+ignores), and runs the tests named by ``GATE_TESTS`` (``one_channel``) with
+no known-issue list.
+
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` in Icarus Verilog with
+the platform's cell models, so every flop and macro row starts unknown. The
+adapter is held in reset for 16 cycles and released with its inputs idle and
+a PHY that grants training and low power but has no peer. Every valid, ready,
+request and interrupt output, the link state and the remote frame pulse must
+be known from the last reset cycle to 400 cycles after it. With
+``GATE_RESET_ARGS=+loopback`` the die receives its own flits.
+
+.. list-table:: Gate-level runs
+   :header-rows: 1
+
+   * - check
+     - result
+   * - ``make gate-reset``
+     - passes. 1,280 data output bits are unknown in the first cycle, and
+       every control output is known from the last reset cycle on. The link
+       ends in ``LINK_INIT``, waiting for a peer.
+   * - ``make gate-reset GATE_RESET_ARGS=+loopback``
+     - fails. The second beat of the first INIT flit carries unknown bits in
+       payload bytes 48, 49, 52 and 53 (zero in an INIT flit) and an unknown
+       CRC, and ``o_phy_tx_valid`` is unknown from 10 cycles after reset.
+       The cause is not found: it can be X pessimism of the mapped beat
+       multiplexer, whose other sources (the assembly bytes and the replay
+       RAM) start unknown, or a real fault.
+   * - ``make gate-top``
+     - not complete. The Verilator build of the two netlists had not
+       finished.

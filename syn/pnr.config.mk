@@ -1,7 +1,4 @@
-# layout of one unit as its own top, for make pnr UNIT=<unit>. The synthesis
-# settings of syn/config.mk (front end, SRAM macros, corners, cell lists) are
-# taken as they are; only the top and the hierarchy change, and every unit uses
-# this one file and the project SDC.
+# every unit is laid out as its own top with the settings of syn/config.mk
 include $(dir $(lastword $(MAKEFILE_LIST)))config.mk
 
 ifeq ($(BL_UNIT),)

@@ -1,8 +1,6 @@
-# layout of the eight units, one at a time, by the stock flow from one config
-# (syn/pnr.config.mk) and the project SDC: make pnr UNIT=<unit> takes one unit
-# to detailed routing and the flow's final report, then syn/pnr_report.tcl
-# checks routing, router DRC and setup and hold at both corners. make pnr
-# alone runs the eight units in turn; the whole design does not fit in memory.
+# layout of one unit (make pnr UNIT=bl_link), or of the eight in turn and the
+# gate-level checks, because detailed routing of the whole design does not fit
+# in memory
 PNR_UNITS := bl_link bl_sched bl_flit_rx bl_tunnel bl_segbuf bl_ingress \
   bl_rxbuf bl_flit_tx
 PNR_CORES ?= 3
@@ -18,6 +16,7 @@ ifeq ($(UNIT),bl_d2d)
 	@failed=""; for u in $(PNR_UNITS); do \
 	  $(MAKE) --no-print-directory pnr UNIT=$$u || failed="$$failed $$u"; \
 	done; \
+	$(MAKE) --no-print-directory gate || failed="$$failed gate"; \
 	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 else
 	@case " $(PNR_UNITS) " in *" $(UNIT) "*) ;; \
@@ -27,16 +26,13 @@ else
 	  RUN_LOG_NAME_STEM=7_pnr_summary
 endif
 
-# gate-level checks of the netlist of make synth (taken as it is, never
-# synthesized here): one top-level test in Verilator, and the reset from X in
-# Icarus Verilog. GATE_NETLIST names another netlist of bl_d2d.
+# gate-level checks of the make synth netlist, never synthesized here
 GATE_NETLIST ?= $(abspath $(BUILD))/synth/results/asap7/bl_d2d/base/1_2_yosys.v
 GATE_TESTS ?= one_channel
 GATE_RESET_TIMEOUT ?= 3600
+GATE_RESET_ARGS ?=
 GATE_BUILD := $(BUILD)/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-# the platform's flop and clock-gate models time their data through specify
-# blocks that Verilator ignores, so dv/gate/bl_gate_seq_vlt.v stands in for them
 GATE_VLT_CELLS = $(foreach k,AO INVBUF OA SIMPLE,$(wildcard $(GATE_CELLS)/asap7sc7p5t_$(k)_RVT_*.v)) \
   dv/gate/bl_gate_seq_vlt.v
 # two netlists of 86,000 cells: cells are kept as modules and compiled without
@@ -68,7 +64,7 @@ gate-reset:
 	  $(GATE_NETLIST) $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v \
 	  dv/gate/bl_gate_macros.v > $(GATE_BUILD)/reset/build.log 2>&1 \
 	  || (grep -v 'sorry: ifnone' $(GATE_BUILD)/reset/build.log | head -20; echo "FAIL gate-reset: build"; exit 1)
-	timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE_BUILD)/reset/tb_gate_reset.vvp \
+	timeout $(GATE_RESET_TIMEOUT) vvp -n $(GATE_BUILD)/reset/tb_gate_reset.vvp $(GATE_RESET_ARGS) \
 	  > $(GATE_BUILD)/reset/run.log 2>&1; status=$$?; tail -12 $(GATE_BUILD)/reset/run.log; \
 	  if [ $$status -ne 0 ] || ! grep -q '^TEST PASSED' $(GATE_BUILD)/reset/run.log; then \
 	    echo "FAIL gate-reset (exit $$status, log $(GATE_BUILD)/reset/run.log)"; exit 1; fi; \

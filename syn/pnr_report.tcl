@@ -1,7 +1,3 @@
-# checks of one unit's layout after the flow's final report: every net
-# routed, no router DRC violation, and worst setup and hold slack at both
-# corners on the final database with its extracted parasitics. A missing file,
-# figure or section is a failure.
 set corners {WC BC}
 set results_dir $::env(RESULTS_DIR)
 set reports_dir $::env(REPORTS_DIR)
@@ -19,7 +15,7 @@ proc read_text { path } {
   return $text
 }
 
-# the flow's final report, whose worst slacks must agree with the figures below
+# flow's final report
 set finish_rpt $reports_dir/6_finish.rpt
 set flow_worst {}
 if { ![file exists $finish_rpt] } {
@@ -35,7 +31,7 @@ if { ![file exists $finish_rpt] } {
   }
 }
 
-# router DRC: the detailed router's last report lists one violation per entry
+# router DRC
 set drc_rpt $reports_dir/5_route_drc.rpt
 set drc_count -1
 if { ![file exists $drc_rpt] } {
@@ -54,7 +50,7 @@ if { ![file exists $spef] } {
 }
 set_propagated_clock [all_clocks]
 
-# routing: every signal net with two or more pins has wires
+# routing
 set block [ord::get_db_block]
 set signal_nets 0
 set unrouted {}

@@ -1,7 +1,5 @@
-// simulation models of the two ASAP7 SRAM macros for the gate-level runs:
-// the pins of the platform's LEF and Liberty views, and the behaviour of the
-// behavioural branch of the RTL wrappers (bl_ram_1r1w, bl_ram_1rw). An
-// unknown enable writes or reads unknown data.
+// an unknown enable writes or reads unknown data, so an unknown control
+// state reaching a macro shows in the reset check
 `timescale 1ns/10ps
 module fakeregfile_128x64 (
   input             rclk,

@@ -1,7 +1,6 @@
-// Models for Verilator of the ASAP7 flops, latches and clock gate that the flow
-// may map to (DONT_USE_CELLS leaves out the scan flops and the larger clock
-// gates). The platform's models clock their data through the delayed signals
-// of specify blocks, which Verilator ignores. Icarus uses the platform's own.
+// the platform's flop, latch and clock gate models clock their data through
+// the delayed signals of specify blocks, which Verilator ignores, so these
+// stand in for them
 `timescale 1ns/10ps
 module DFFHQNx1_ASAP7_75t_R (output reg QN, input D, input CLK);
   always @(posedge CLK) QN <= ~D;

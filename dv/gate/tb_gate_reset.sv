@@ -1,9 +1,3 @@
-// gate-level reset check: the synthesized bl_d2d, every flop and macro
-// starting from X in Icarus Verilog, is held in reset and released with its
-// inputs idle and a PHY that grants training and low power but carries no
-// peer (receive valid low, data zero). Every valid, ready, request
-// and interrupt output (with the link state and the remote frame pulse) must
-// be known from the last reset cycle on.
 `timescale 1ns/10ps
 module tb_gate_reset;
   localparam int N = 16;
@@ -35,7 +29,7 @@ module tb_gate_reset;
   wire [2:0] o_link_state;
   wire [15:0] o_err_count, o_replay_count;
 
-  // PHY model: training and low-power requests granted a cycle later, no peer
+  // phy grants training and low power a cycle later
   logic train_done = 1'b0, lp_ack = 1'b0;
   logic [63:0] time_now = 64'd0;
   always @(posedge clk) begin
@@ -110,7 +104,7 @@ module tb_gate_reset;
     for (int cycle = 0; cycle < RESET_CYCLES + RUN_CYCLES; cycle++) begin
       if (cycle == RESET_CYCLES) rst_n = 1'b1;
       @(negedge clk);
-      // the flops start unknown: count the unknown data output bits at first
+      // unknown data outputs show the start from X
       if (cycle == 0) unknown_data_bits = $countbits({o_phy_tx_data, o_m_axis_tdata,
         o_time_offset, o_err_count, o_replay_count}, 1'bx);
       if (cycle >= RESET_CYCLES - 1 && ^control === 1'bx) begin
