@@ -363,11 +363,14 @@ side.
        limit (RSZ-0060) after 166 buffers.
    * - ``bl_sched``
      - 4,577
-     - routing not complete. After global routing the worst setup slack at
-       WC is -291.8 ps, with 18 failing endpoints on the paths from the
-       descriptor inputs to ``o_desc_pop`` (785 ps against the 500 ps that
-       the SDC leaves such a path), and hold is met (+0.4 ps) after the flow
-       inserted 1,056 hold buffers (7,203 instances in all).
+     - fails on timing. All 7,504 signal nets are routed with no router DRC
+       violation. The worst setup slack is -271.0 ps at WC (18 endpoints, on
+       the paths from the descriptor inputs to ``o_desc_pop``, which the SDC
+       gives 500 ps) and +142.1 ps at BC. The worst hold slack is -4.5 ps at
+       WC (one endpoint, from ``i_desc_head`` to a flop) and +16.7 ps at BC,
+       after the flow inserted 1,056 hold buffers (7,203 instances in all).
+       The run took 1 hour 55 minutes, 1 hour 23 minutes of it in detailed
+       routing, which peaked at 2.9 GB.
    * - ``bl_tunnel``, ``bl_flit_rx``, ``bl_segbuf``, ``bl_ingress``,
        ``bl_rxbuf``, ``bl_flit_tx``
      - 7,956 to 19,375
@@ -414,5 +417,6 @@ be known from the last reset cycle to 400 cycles after it. With
        multiplexer, whose other sources (the assembly bytes and the replay
        RAM) start unknown, or a real fault.
    * - ``make gate-top``
-     - not complete. The Verilator build of the two netlists had not
-       finished.
+     - ``one_channel`` (seed 1) passes, ending at cycle 3,409 with no error.
+       The build takes about 37 minutes (30 to translate, 7 to compile on two
+       jobs) and the test 24 seconds.

@@ -15,18 +15,19 @@ proc read_text { path } {
   return $text
 }
 
-# flow's final report
-set finish_rpt $reports_dir/6_finish.rpt
+# flow's final figures
+package require json
+set metrics_file $::env(LOG_DIR)/6_report.json
 set flow_worst {}
-if { ![file exists $finish_rpt] } {
-  fail_check "$finish_rpt is missing"
+if { ![file exists $metrics_file] } {
+  fail_check "$metrics_file is missing"
 } else {
-  set text [read_text $finish_rpt]
-  foreach kind {max min} {
-    if { [regexp "worst slack $kind (\\S+)" $text -> value] } {
-      dict set flow_worst $kind $value
+  set metrics [json::json2dict [read_text $metrics_file]]
+  foreach {kind key} {max finish__timing__setup__ws min finish__timing__hold__ws} {
+    if { [dict exists $metrics $key] } {
+      dict set flow_worst $kind [dict get $metrics $key]
     } else {
-      fail_check "no worst slack $kind in $finish_rpt"
+      fail_check "no $key in $metrics_file"
     }
   }
 }
@@ -115,7 +116,7 @@ foreach kind {max min} {
   if { [dict exists $flow_worst $kind] && [dict exists $worst $kind] } {
     set mine [sta::format_time [dict get $worst $kind] 2]
     set theirs [dict get $flow_worst $kind]
-    puts "  flow final report, worst slack $kind: $theirs"
+    puts "  flow final report, worst slack $kind: [format %.2f $theirs]"
     if { abs($mine - $theirs) > 0.1 } {
       fail_check "worst slack $kind $mine differs from the flow's $theirs"
     }
