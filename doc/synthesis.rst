@@ -319,9 +319,9 @@ and propagated clocks and fails on any of these:
 * a router DRC count other than zero, counted in the detailed router's
   report ``5_route_drc.rpt``;
 * negative setup or hold slack at ``WC`` or ``BC``;
-* a missing file (the final report, the DRC report, the parasitics), a
-  missing worst slack in the flow's final report, or a worst slack that
-  differs from it by more than 0.1 ps.
+* a missing file (the flow's final metrics ``6_report.json``, the DRC
+  report, the parasitics), a missing worst setup or hold slack in those
+  metrics, or a worst slack that differs from them by more than 0.1 ps.
 
 It prints the signal nets, the unrouted nets, the DRC count, the worst setup
 and hold slack at each corner, the violating endpoints and the worst path of
