@@ -35,8 +35,8 @@ GATE_BUILD := $(BUILD)/gate
 GATE_CELLS = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_VLT_CELLS = $(foreach k,AO INVBUF OA SIMPLE,$(wildcard $(GATE_CELLS)/asap7sc7p5t_$(k)_RVT_*.v)) \
   dv/gate/bl_gate_seq_vlt.v
-# two netlists of 86,000 cells: cells are kept as modules and compiled without
-# optimization, which takes hours otherwise
+# cells stay modules and the model is compiled without optimization, to keep
+# the build of two 86,000-cell netlists short
 GATE_VLT_FLAGS := --binary --timing -Wno-fatal -Wno-lint -Wno-style -Wno-SPECIFYIGN \
   -Wno-PINNOTFOUND --timescale 1ns/10ps --x-assign unique --x-initial unique \
   -fno-inline -MAKEFLAGS "OPT_FAST=-O0 OPT_GLOBAL=-O0" -CFLAGS -O0 -j $(JOBS)
