@@ -26,6 +26,32 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        before the fetch and lane orders were made to rotate over the ports.
        Placement and routing will add wire delay that this figure does not
        hold, and no layout of ``bl_rxbuf`` has been run.
+   * - Layout is run on two units only, and both fail
+       (``make pnr UNIT=<unit>``)
+     - ``bl_sched`` routes with every net routed and no router DRC
+       violation, but fails setup by 271.0 ps and hold by 4.5 ps at WC.
+       ``bl_link`` stops at clock tree synthesis, because every path from an
+       input to a flop fails hold by up to 140 ps and the flow's hold repair
+       stops at its buffer limit. Layout, hold at the fast corner and timing
+       after routing have not been run on ``bl_tunnel``, ``bl_flit_rx``,
+       ``bl_segbuf``, ``bl_ingress``, ``bl_rxbuf`` and ``bl_flit_tx``, because
+       each run takes hours. The whole design is laid out unit by unit, not
+       whole, because its detailed routing does not fit in the machine's
+       memory.
+   * - The project SDC does not fit a unit laid out as its own top
+     - It gives every unit port the adapter's 1,000 ps input and output
+       delays, so a path from a unit input to a unit output gets 500 ps, and
+       the minimum delays are referred to the ideal clock edge. Before
+       placement ``bl_sched``, ``bl_segbuf``, ``bl_ingress`` and ``bl_flit_tx``
+       already fail such paths and ``bl_rxbuf`` an input-to-flop path, and
+       units that pass alone would not show that the assembled design meets
+       timing (``synthesis.rst``, Layout).
+   * - The synthesized netlist sends unknown bytes with the PHY looped back
+     - Started from X in Icarus with its own flits looped back
+       (``make gate-reset GATE_RESET_ARGS=+loopback``), the second beat of
+       its first INIT flit carries unknown bits in payload bytes 48, 49, 52
+       and 53 and an unknown CRC, and ``o_phy_tx_valid`` becomes unknown. It
+       can be X pessimism of the mapped beat multiplexer or a real fault.
    * - Test ``tunnel_offsets`` fails its coverage of tunnel headers at
        offsets 1 to 51
      - The transmitter opens a flit for every tunnel segment, which saves

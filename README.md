@@ -103,7 +103,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles | 0.46 (port 15) and 0.47 (port 13) at the top level, 0.54 to 0.86 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`); the `make unit-rxbuf` testbench on seeds 101 to 112 with `+rate_shared_only +rate_port=N` for each port |
 | longest wait of a ready egress port with a stored segment, every port released at once | at most 128 cycles | 55 cycles | `make top` (test `egress_wait_all`) |
 | line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.7% of branches, 14 of 14 cover points | `make coverage` |
-| planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 33) | `make mutants` |
+| planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 41) | `make mutants` |
 | read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
 | go-back-N replay state at a 4-entry window: each flit accepted once, in order, with its stored data; window and replay pointer bounds | proved | proved, unbounded (abc pdr) | `make formal` |
 | go-back-N progress once errors stop: the oldest flit acknowledged within 20 cycles | proved | bounded, depth 36 (abc bmc3) | `make formal` |
@@ -115,6 +115,9 @@ OpenROAD flow scripts with the ASAP7 platform.
 | lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 279 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
 | standard cells, SRAM macros excluded, every feature built | below 40,000 | 85,666 (first full synthesis 139,445) | `make synth` |
 | worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +34.1 ps (RX buffer link and metadata read address), no failing endpoint | `make synth` |
+| layout of each unit at 2.5 ns, WC and BC: every net routed, no router DRC violation, no negative setup or hold slack | met on every unit | `bl_sched`: all nets routed, no DRC violation, setup -271.0 ps and hold -4.5 ps at WC; `bl_link` stops at clock tree synthesis on hold; the other six units not run | `make pnr UNIT=<unit>` |
+| synthesized netlist, one top-level test | passes | `one_channel` passes on the netlist of the previous synthesis (86,241 cells) | `make gate-top` |
+| synthesized netlist started from X in Icarus: every control output known after reset | known | known from the last reset cycle on, on the netlist of the previous synthesis (86,241 cells) | `make gate-reset` |
 
 Cells by unit, from the same `make synth` run (budgets from the plan; the
 main blocks of each reworked unit are in `doc/synthesis.rst`):
@@ -135,35 +138,59 @@ main blocks of each reworked unit are in `doc/synthesis.rst`):
 
 The same list, with reasons, is in `doc/known_issues.rst`.
 
-- The design is 86,241 standard cells against the target of below 40,000
+- The design is 85,666 standard cells against the target of below 40,000
   (`make synth`), and every unit is over its budget (table above) after two
-  area passes.
+  area passes. The third area pass of the plan has not been built.
+- Setup slack before placement is only +34.1 ps (`make synth`), at the RX
+  buffer's link and metadata read address.
+- Layout, hold at the fast corner and timing after routing have not been
+  run on `bl_tunnel`, `bl_flit_rx`, `bl_segbuf`, `bl_ingress`, `bl_rxbuf` and
+  `bl_flit_tx`, and the two units laid out fail (`make pnr UNIT=<unit>`):
+  `bl_sched` by 271.0 ps of setup and 4.5 ps of hold at WC, and `bl_link`
+  stops at clock tree synthesis on hold. The whole design is laid out unit by
+  unit, because its detailed routing does not fit in memory, and the
+  project's SDC gives a unit's paths from input to output only 500 ps, which
+  four units already miss before placement.
+- With the PHY looped back, the synthesized netlist started from X sends
+  unknown bytes in its first INIT flit (`make gate-reset
+  GATE_RESET_ARGS=+loopback`); the cause is not found.
 - Test `tunnel_offsets` fails its coverage of tunnel headers at offsets 1 to
   51, because the transmitter opens a flit for every tunnel segment.
-- Tests `rate_weights` and `rate_weights_eight` fail: when every channel is
-  backlogged, each gets an equal share whatever its programmed rate.
-- Planted fault row 33 (the visit budget check of `bl_sched`) survives and is
-  waived, because only the failing rate weighting tests can see it.
-- A backlogged egress port beside 15 busy ports with random stalls takes 0.63
-  to 0.86 beats per cycle against 7 in 8 (`make unit-rxbuf`, seeds 101 to
-  112, listed as expected failures).
+- Planted fault row 41 (a reset value of the tunnel request credit flag in
+  `bl_sched`) survives and is waived, because the planner drains in the one
+  cycle it changes. Row 4 is the other waived row.
+- A backlogged egress port beside 15 busy ports takes under 7 beats in 8
+  cycles: tests `egress_share_15` and `egress_share_13` fail at 0.46 and 0.47
+  beats per cycle (`make top`), and the unit testbench measures 0.54 to 0.86
+  over every port (`make unit-rxbuf`, seeds 101 to 112, listed as expected
+  failures).
+- The 128-cycle bound on the wait of a ready egress port is a tested figure
+  (55 cycles in `egress_wait_all`), not one that holds by construction.
 - The latency target holds with little margin (77 to 78 cycles on the test
-  seeds, 80 to 81 on another seed of `sparse_samples` in trial runs).
+  seeds, 80 to 81 on another seed of `sparse_samples` in trial runs, and 80
+  in a trial run of the aligned burst with every channel rated).
+- The rate guarantee rests on an argument and simulation, and the rate tests
+  would miss a shortfall of under about 14%.
 - One beat per cycle per ingress port holds only while early bank requests
   are granted; a beat that leaves two words waiting can drop TREADY for a
   cycle.
 - The scheduler can take about 144 cycles to see returned credit under full
-  load, and a channel programmed below 59 bytes per 256 cycles gets more than
-  its rate.
+  load.
+- A DATA flit that carries a tunnel request carries nothing else, so register
+  traffic beside saturated streams costs up to one flit per request.
+- A restarted side relies on the PHY retraining both sides, as the interface
+  requires, to clear the heard flag of its peer's INITs.
 - The go-back-N progress property is bounded at depth 36 (`make formal`).
 - Coverage counts procedural code only, and one coverage waiver rests on
   reasoning, not on a proof.
-- Some corners have no test (partial-strobe `RATE` writes, configuration
-  writes during a handshake, an INIT flit right after a TIME flit, a hold
-  close past the wrap of the shared hold count, a replayed header with a
-  stale ack).
-- The register tunnel's far side has no timeout of its own, and a read
-  accepted behind a write address waits for that write's data.
+- Several design review covers are open (latency on eight or more seeds, the
+  directed aligned burst, the rewritten `tunnel_offsets`, headers at offsets
+  26 and 27, a tunnel segment behind a straddling piece, and more rate
+  cases), and some corners have no test (partial-strobe `RATE` writes,
+  configuration writes during a handshake, an INIT flit right after a TIME
+  flit, a hold close past the wrap of the shared hold count, a replayed
+  header with a stale ack).
+- The register tunnel's far side has no timeout of its own.
 - `CNT_TIME_DROPPED` infers a lost TIME flit from a gap in frame times, and
   far frame pulses must be at least 19 cycles apart.
 - A side whose peer never requests low power leaves its request at every
