@@ -80,8 +80,11 @@ are deliberate test bugs, each on its own copy of `rtl/`. A test listed in
 expected failure only when it ends with its listed error message and no
 other error, assertion or time-out. `make test` runs
 the same tests without coverage, `make model` the Murphi models, `make synth`
-the synthesis and `make cells UNIT=<unit>` a quick cell count of one unit
-(`MAP=asap7` maps it on the ASAP7 libraries), all outside CI. The tools are
+the synthesis, `make pnr UNIT=<unit>` the layout of one unit (`make pnr`
+alone runs every unit and then `make gate`), `make gate` the gate-level
+checks of the synthesized netlist and `make cells UNIT=<unit>` a quick cell
+count of one unit (`MAP=asap7` maps it on the ASAP7 libraries), all outside
+CI. The tools are
 Verilator 5.052, slang, Yosys with read_slang, SymbiYosys, eqy, Rumur and the
 OpenROAD flow scripts with the ASAP7 platform.
 
