@@ -1476,10 +1476,9 @@ Results
 
 The figures below were measured by ``make coverage`` on an earlier revision
 of the RTL, before the second area pass, with ten waivers. On the present
-RTL ``make coverage`` measured 99.8% of lines (1,723 of 1,727) and 99.7% of
-branches (694 of 696) in total, and every cover point was hit. That run also
-waived the ``always_ff`` block of ``bl_ingress.sv`` (one line and two branch
-points), which the ingress unit seeds cover in full. The first column counts
+RTL ``make coverage`` measured 99.8% of lines (1,729 of 1,733) and 99.7% of
+branches (732 of 734) in total, with five waivers (19 line and 6 branch
+points), and every cover point was hit. The first column counts
 every point, the others leave out the waived ones.
 
 .. list-table::
