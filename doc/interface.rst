@@ -471,7 +471,8 @@ accesses with SLVERR, counts the event, raises its interrupt cause and
 continues as fresh. Both segment streams restart at a segment header. The
 transmitter discards the rest of every packet it had started sending, and an
 egress port in the middle of a packet finishes it with a TKEEP-zero TLAST
-beat.
+beat. The discard does not wait for the link, so an ingress port takes the
+rest of a cut packet, and drops it, while the link is still down.
 
 A retrain (``i_phy_train_done`` falls, the replay limit is reached, or
 ``LINK_CTRL.RETRAIN``) returns to TRAIN and then INIT as resuming, and loses

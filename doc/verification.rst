@@ -732,6 +732,14 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
      - the cut packet arrives as a prefix closed by a TKEEP-zero TLAST beat
        with TUSER 9, the new packet exact
      - close beat of a cut packet
+   * - ``restart_discard``
+     - die B's egress port 6 stalled, so that a 4,000-byte packet on A's
+       channel 6 blocks A's ingress port. A writes ``LINK_CTRL.RESTART`` and
+       the PHY stays untrained for 1,500 cycles
+     - A's ingress port takes the rest of the cut packet before the link is
+       ACTIVE again (interface specification, Link states), and the streams
+       check against the reference model
+     - discard of a cut packet while the link is down
    * - ``apb_read_pwdata``
      - ``RATE[3]`` written with 1,234 on A and 777 on B, then read on both
        with PWDATA changing in every wait state
@@ -1399,11 +1407,14 @@ that leaves, a new line of the same unit and kind is drawn with ``shuf``
 (seed 2027), skipping lines that do not build, and gets the unit's default
 test. Rows are otherwise never removed, and later draws only add rows.
 
-The last full run on the present RTL took 1,127 s with ``MUTANT_JOBS=3`` on a
-machine shared with other builds, and each build uses one core. Rows 4 and
-33 survived with their waivers. Row 40 survived its first test and is killed
-by ``rate_after_reset``, which ``make mutants-hunt`` found and which now is
-its test. Every other row was killed.
+The last full run took 827 s with ``MUTANT_JOBS=8`` on a machine shared with
+other builds, and each build uses one core. Rows 4 and 41 survived with
+their waivers. Row 40 survived its first test and is killed by
+``rate_after_reset``, which ``make mutants-hunt`` found and which now is its
+test. Row 15 survived ``retrain`` and every reset and tunnel test that
+``make mutants-hunt`` tried, because it only delays the discard of a cut
+packet until the link is ACTIVE, and ``restart_discard`` was written for it.
+Every other row was killed.
 
 .. list-table::
    :header-rows: 1
@@ -1412,12 +1423,12 @@ its test. Every other row was killed.
      - killed by
    * - 1, 7, 11, 25
      - ``all_channels``
-   * - 2, 5, 12, 35
+   * - 5, 12, 35, 42
      - ``rate_quad``
    * - 8, 18, 20, 38
      - ``reset_a``
    * - 15
-     - ``retrain``
+     - ``restart_discard``
    * - 19, 21, 24
      - ``restart_a``
    * - 23

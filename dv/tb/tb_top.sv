@@ -3097,6 +3097,64 @@ module tb_top #(
 
   // the close beat of a packet cut by a restart, with the next packet already behind it
 
+  // the rest of a packet cut by a restart is taken and dropped while the link is down
+
+  task automatic test_restart_discard();
+    localparam int CHANNEL = 6;
+    localparam int DOWN = 1500;
+    beat_queue_t packet;
+    int waited = 0;
+    int blocked = 0;
+    longint taken_cycle = -1;
+    longint active_cycle = -1;
+
+    set_ports(0, 100);
+    sink_stall[DIE_B][CHANNEL] = 1'b1;
+
+    // longer than the reserved and pool credit and the segment buffer region hold
+    packet = make_packet(stimulus, 4000, KEEP_FULL, 4'd5);
+    push_packet(DIE_A, CHANNEL, packet);
+    while (blocked < 200 && waited < 20000) begin
+      @(posedge clk);
+      waited++;
+      blocked = (s_tvalid[DIE_A][CHANNEL] && !s_tready[DIE_A][CHANNEL]) ? blocked + 1 : 0;
+    end
+    if (blocked < 200)
+      error($sformatf("case not reached: die A ingress port %0d never stayed blocked for 200 cycles", CHANNEL));
+    $display("cycle %0d: die A ingress port %0d blocked inside the packet with %0d beats left", cycle, CHANNEL,
+             queued_beats(DIE_A, CHANNEL));
+
+    model.reset_event();
+    $display("cycle %0d: die A restarts its link and the PHY stays untrained for %0d cycles", cycle, DOWN);
+    apb_write(DIE_A, REG_LINK_CTRL, 32'h2);
+    apb_wait(DIE_A);
+    u_phy.force_retrain(DOWN);
+    waited = 0;
+    while (link_state[DIE_A] == STATE_ACTIVE && waited < 100) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= 100) error("die A still ACTIVE 100 cycles after LINK_CTRL.RESTART");
+
+    waited = 0;
+    while (active_cycle < 0 && waited < DOWN + 5000) begin
+      @(posedge clk);
+      waited++;
+      if (taken_cycle < 0 && queued_beats(DIE_A, CHANNEL) == 0 && !s_tvalid[DIE_A][CHANNEL]) taken_cycle = cycle;
+      if (link_state[DIE_A] == STATE_ACTIVE && link_state[DIE_B] == STATE_ACTIVE) active_cycle = cycle;
+    end
+    if (active_cycle < 0) error("the link did not return after the restart");
+    else if (taken_cycle < 0)
+      error($sformatf("die A ingress port %0d still held %0d beats of the cut packet when the link returned at cycle %0d",
+                      CHANNEL, queued_beats(DIE_A, CHANNEL), active_cycle));
+    else $display("cycle %0d: the rest of the cut packet was taken, link ACTIVE at cycle %0d", taken_cycle, active_cycle);
+    model.link_returned();
+
+    sink_stall[DIE_B][CHANNEL] = 1'b0;
+    push_packet(DIE_A, CHANNEL, make_packet(stimulus, 200, KEEP_FULL, 4'd7));
+    drain(20000);
+  endtask
+
   task automatic test_close_beat_tuser();
     localparam int CHANNEL = 11;
     localparam logic [3:0] CUT_USER = 4'd9;
@@ -3595,6 +3653,7 @@ module tb_top #(
       "tunnel_hold_w_four": test_tunnel_hold_w(4);
       "reset_one_cycle": test_reset_one_cycle();
       "close_beat_tuser": test_close_beat_tuser();
+      "restart_discard": test_restart_discard();
       "apb_read_pwdata": test_apb_read_pwdata();
       "tunnel_withdraw": test_tunnel_withdraw();
       "init_stale_credit": test_init_stale_credit();
