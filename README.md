@@ -113,7 +113,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | credit conservation at two channels and 8 RX slots: credits plus segments in flight plus occupancy constant, drops included, pool never overcommitted | proved | proved, unbounded (k-induction, 8 cycles) | `make formal` |
 | the three proofs' properties as concurrent SVA in Verilator, random legal stimulus | no assertion fires | passes, seeds 1 to 4 | `make formal` (`formal-sim`) |
 | link message model and transmit pipeline model | no error | no error | `make model` |
-| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 193 per direction, no loss | `make top` (test `bit_errors`) |
+| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 183 and 196 flits with CRC errors, no loss | `make top` (test `bit_errors`) |
 | recovered remote frame pulse at PHY latencies 8/8, 16/16 and 8/16 | within one cycle of the programmed offset | within one cycle, every pulse | `make top` (test `time_transfer`) |
 | lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 279 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
 | standard cells, SRAM macros excluded, every feature built | below 40,000 | 85,666 (first full synthesis 139,445) | `make synth` |
