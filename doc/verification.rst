@@ -1407,7 +1407,7 @@ that leaves, a new line of the same unit and kind is drawn with ``shuf``
 (seed 2027), skipping lines that do not build, and gets the unit's default
 test. Rows are otherwise never removed, and later draws only add rows.
 
-The last full run took 827 s with ``MUTANT_JOBS=8`` on a machine shared with
+The last full run took 811 s with ``MUTANT_JOBS=8`` on a machine shared with
 other builds, and each build uses one core. Rows 4 and 41 survived with
 their waivers. Row 40 survived its first test and is killed by
 ``rate_after_reset``, which ``make mutants-hunt`` found and which now is its
