@@ -64,7 +64,7 @@ Flit choice
 -----------
 
 A flit slot starts in any cycle that is not a beat 1 while ``i_tx_enable`` is
-high. The first of these that applies is sent:
+high. The first of these that applies is chosen:
 
 #. INIT, once for every ``i_init_req`` pulse, answered by an ``o_init_sent``
    pulse in the cycle its beat 0 is on the port.
@@ -80,6 +80,17 @@ high. The first of these that applies is sent:
 
 Neither kind of DATA flit starts in the cycle of ``i_resume``, because the
 resume moves the replay pointer in that cycle.
+
+The chosen flit starts only while ``i_phy_trained`` is high. ``bl_d2d``
+connects it to ``i_phy_train_done`` without a register and masks
+``o_phy_tx_valid`` with the copy registered one cycle earlier, so beat 0 of
+every flit that starts reaches the port. In the cycle in which the PHY drops
+training nothing starts and nothing is counted. No sequence number or replay
+store row is taken, no ``o_tun_req_sent``, ``o_init_sent``, ``o_time_sent``
+or ``o_rx_nak_sent`` pulse follows, and the ack, header news, refresh
+counter, piece debt and replay pointer keep their values. A chosen INIT or
+TIME flit stays pending. A flit that started one cycle earlier has its beat 0
+on the port and counts as sent, although its beat 1 is masked.
 
 Header news is an ack that changed since the last header (``i_rx_ack_seq``),
 a pending NAK, an ``i_rx_ack_resend`` pulse not yet answered by a flit, or a
@@ -558,8 +569,8 @@ macro.
      - ASAP7 cells
      - flops
    * - whole unit
-     - 18,508
-     - 2,004
+     - 18,740
+     - 2,007
    * - assembly buffer (``bl_flit_tx_asm``), alone
      - 16,656
      - 1,344
@@ -652,9 +663,14 @@ fewer) if the limit on the input were narrowed to match.
 
 Because a flit buffer is free again in the cycle its flit starts,
 ``o_grant_ready`` and ``o_rd_push`` depend combinationally on the slot choice
-and so on ``i_link_state``, ``i_tx_enable`` and the replay state. In the
-unit-alone synthesis, where every port has 40% of the period outside the
-unit, that input-to-output path misses by 158 ps at the slow corner before
-placement. Inside the adapter the same path runs from registers in
-``bl_link`` to ``bl_segbuf`` and ``bl_sched``, and the full synthesis quoted
-above met timing with it.
+and so on ``i_link_state``, ``i_tx_enable``, ``i_phy_trained`` and the replay
+state. In the unit-alone synthesis, where every port has 40% of the period
+outside the unit, that input-to-output path misses by 158 ps at the slow
+corner before placement. Inside the adapter the path ends in ``bl_segbuf``
+and ``bl_sched`` and starts at registers in ``bl_link`` and at two adapter
+inputs, ``i_phy_lp_ack`` through ``o_tx_enable`` and ``i_phy_train_done`` as
+``i_phy_trained``. The full synthesis quoted above met timing with the first
+of these inputs and predates the second. ``i_phy_trained`` is applied after
+the slot choice, at the start, so its path is a short tail of the one from
+``i_tx_enable``, and the beat and CRC logic, which take the choice alone,
+do not see it.

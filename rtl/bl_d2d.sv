@@ -292,8 +292,9 @@ module bl_d2d #(
 
   assign o_link_state = link_state;
 
-  // beats stop one cycle after the PHY drops training, because the transmit
-  // enable from bl_link reaches the end of the flit pipeline later than that
+  // Beats stop one cycle after the PHY drops training, which masks beat 1 of a
+  // flit started just before the fall. No flit starts in the cycle of the fall,
+  // because bl_flit_tx takes i_phy_train_done itself.
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
       phy_trained_r <= 1'b0;
@@ -467,6 +468,7 @@ module bl_d2d #(
     .i_local_credit    (local_credit),
     .i_link_state      (link_state),
     .i_tx_enable       (tx_enable),
+    .i_phy_trained     (i_phy_train_done),
     .i_init_req        (init_req),
     .i_init_fresh      (init_fresh),
     .i_init_seen       (init_seen),

@@ -43,6 +43,7 @@ module bl_flit_tx #(
 
   input  bl_pkg::link_state_e                              i_link_state,
   input  logic                                             i_tx_enable,
+  input  logic                                             i_phy_trained,
   input  logic                                             i_init_req,
   input  logic                                             i_init_fresh,
   input  logic                                             i_init_seen,
@@ -112,6 +113,12 @@ module bl_flit_tx #(
   logic init_sent_r;
 
   // slot choice
+  logic pick_init;
+  logic pick_data;
+  logic pick_replay;
+  logic pick_time;
+  logic pick_ack;
+  logic pick;
   logic send_init;
   logic send_data;
   logic send_replay;
@@ -288,12 +295,22 @@ module bl_flit_tx #(
 
   // the resume cycle moves the replay pointer, so no DATA flit starts in it
   assign sequenced_ok = slot_free && !init_pend_r && link_active && !i_resume && !time_urgent;
-  assign send_init = slot_free && init_pend_r;
-  assign send_replay = sequenced_ok && replay_ready && replay_debt_ok;
-  assign send_data = sequenced_ok && !replay_pending && tx_ready && !window_full && data_debt_ok;
-  assign send_time = slot_free && !init_pend_r && time_due && (time_urgent || !(send_replay || send_data));
-  assign send_ack = slot_free && !init_pend_r && !send_data && !send_replay && !send_time && ack_due;
-  assign start = send_init || send_data || send_replay || send_time || send_ack;
+  assign pick_init = slot_free && init_pend_r;
+  assign pick_replay = sequenced_ok && replay_ready && replay_debt_ok;
+  assign pick_data = sequenced_ok && !replay_pending && tx_ready && !window_full && data_debt_ok;
+  assign pick_time = slot_free && !init_pend_r && time_due && (time_urgent || !(pick_replay || pick_data));
+  assign pick_ack = slot_free && !init_pend_r && !pick_data && !pick_replay && !pick_time && ack_due;
+  assign pick = pick_init || pick_data || pick_replay || pick_time || pick_ack;
+
+  // A flit starts only while i_phy_trained is high, because bl_d2d masks beat 0
+  // of a flit started otherwise. The picks alone drive the beat and the CRC,
+  // which keeps the raw PHY input off those paths.
+  assign send_init = pick_init && i_phy_trained;
+  assign send_replay = pick_replay && i_phy_trained;
+  assign send_data = pick_data && i_phy_trained;
+  assign send_time = pick_time && i_phy_trained;
+  assign send_ack = pick_ack && i_phy_trained;
+  assign start = pick && i_phy_trained;
 
   // control payloads
   logic [FLIT_PAYLOAD_BYTES-1:0][7:0] ack_payload;
@@ -403,13 +420,13 @@ module bl_flit_tx #(
   always_comb begin
     if (beat1_r) begin
       source = kind_r;
-    end else if (send_init) begin
+    end else if (pick_init) begin
       source = SRC_INIT;
-    end else if (send_time) begin
+    end else if (pick_time) begin
       source = SRC_TIME;
-    end else if (send_replay) begin
+    end else if (pick_replay) begin
       source = SRC_REPLAY;
-    end else if (send_data) begin
+    end else if (pick_data) begin
       source = SRC_DATA;
     end else begin
       source = SRC_ACK;
@@ -463,7 +480,7 @@ module bl_flit_tx #(
 
   bl_flit_tx_crc u_crc (
     .i_clk       (i_clk),
-    .i_beat0_load(start),
+    .i_beat0_load(pick),
     .i_beat1     (beat1_r),
     .i_beat      (beat),
     .o_crc       (crc)
@@ -488,7 +505,7 @@ module bl_flit_tx #(
 
   // beat 1 reads the flit that beat 0 came from, even across a flush
   always_ff @(posedge i_clk) begin
-    if (send_data) begin
+    if (pick_data) begin
       read_buf_r <= tx_buf;
       read_end_r <= tx_end;
       read_pad_r <= tx_pad;
