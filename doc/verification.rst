@@ -183,6 +183,12 @@ hold data of two stream pieces, DATA flits by piece count, new three-piece
 flits sent right after a replay that held two three-piece flits, and data
 bytes per channel.
 
+With ``record_requests`` set it logs every tunnel request segment (tag, kind,
+address and write data) with the cycle in which its DATA flit first started
+on the wire. Every valid beat 0 counts as a start, also one that the PHY
+drops after ``train_done`` falls, so a flit cut by a training drop keeps the
+cycle of its first beat 0 when it is sent again.
+
 It counts the segments sent per credit class since the sender's last fresh
 INIT, and keeps the latest cumulative freed count that each die advertises
 per class (header field, ACK vector or INIT vector). At the end of every test
@@ -772,6 +778,22 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        packet sent after the link returned arrives on every channel each
        way, no segment drop, credits balanced
      - a restarted side meeting an INIT of the peer's previous epoch
+   * - ``tunnel_train_drop``
+     - ``TUNNEL_TIMEOUT`` 305 on both dies, far model answering within 20
+       cycles, reads and writes issued steadily from both dies in queued mode
+       and traffic on every port each way. 64 training drops of 1,000 to
+       1,040 cycles, each placed 0 to 15 cycles after an access was accepted
+       on one die. The dies alternate and the offset steps by one from drop
+       to drop. Eight seeds
+     - every packet exact. Each access either ends OKAY with the far model's
+       data and is issued once on the far manager port, or ends with SLVERR
+       (zero for a read) 305 to 369 cycles after it was accepted. An access
+       that ended with SLVERR before its request started on the wire never
+       has its request on the wire and is never issued. The far port issues
+       nothing else, in the order of acceptance, and the request tags on the
+       wire follow the same order. Each die has at least one access that
+       ended before its request was sent
+     - request taken by the transmitter in the cycle of a training drop
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the

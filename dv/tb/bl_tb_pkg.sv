@@ -505,6 +505,16 @@ package bl_tb_pkg;
     longint cycle;
   } wire_segment_t;
 
+  // one tunnel request as decoded from the wire, stamped with the cycle its flit first started
+  typedef struct {
+    logic [7:0] tag;
+    bit write;
+    logic [31:0] address;
+    logic [31:0] data;
+    logic [5:0] seq;
+    longint cycle;
+  } wire_request_t;
+
   // wire monitor on one transmit side, written from the flit format alone
   class bl_flit_monitor;
     string name;
@@ -580,6 +590,15 @@ package bl_tb_pkg;
     wire_segment_t segment_log[$];
     wire_segment_t carry_segment;
 
+    // tunnel requests in the order of their first DATA flits, logged only while record_requests is
+    // set. Every valid beat 0 counts as a start, also one the PHY drops after train_done falls.
+    bit record_requests;
+    wire_request_t request_log[$];
+    bit raw_beat1;
+    bit start_pending[64];
+    longint start_cycle[64];
+    longint flit_start;
+
     function new(string name);
       this.name = name;
     endfunction
@@ -596,12 +615,14 @@ package bl_tb_pkg;
       synced = 1'b0;
       carry = 0;
       foreach (stored[i]) stored[i] = 1'b0;
+      foreach (start_pending[i]) start_pending[i] = 1'b0;
       foreach (sent_class[i]) sent_class[i] = 0;
     endfunction
 
     function void sample(bit in_reset, bit trained, bit valid, logic [255:0] data);
       flit_seen = 1'b0;
       if (valid) beats++;
+      raw_start(in_reset, valid, data);
       if (in_reset) begin
         link_lost();
         return;
@@ -629,6 +650,21 @@ package bl_tb_pkg;
       end
       beat0 = data;
       have_beat0 = 1'b1;
+    endfunction
+
+    // first start of each DATA flit not yet decoded, from the raw beats
+    function void raw_start(bit in_reset, bit valid, logic [255:0] data);
+      logic [5:0] seq = data[8:3];
+      if (in_reset || !valid) begin
+        raw_beat1 = 1'b0;
+        return;
+      end
+      raw_beat1 = !raw_beat1;
+      if (!raw_beat1 || data[2:0] != 3'd1) return;
+      if ((!synced || 6'(seq - next_seq) < 6'd32) && !start_pending[seq]) begin
+        start_pending[seq] = 1'b1;
+        start_cycle[seq] = cycle;
+      end
     endfunction
 
     function byte unsigned payload_byte(logic [447:0] payload, int index);
@@ -700,6 +736,8 @@ package bl_tb_pkg;
       logic [15:0] eop;
 
       if (!synced || seq == next_seq) begin
+        flit_start = start_pending[seq] ? start_cycle[seq] : cycle - 1;
+        start_pending[seq] = 1'b0;
         parse(payload, pieces, data_bytes, eop);
         stored_eop[seq] = eop;
         data_sent_cycle[seq] = cycle;
@@ -800,6 +838,11 @@ package bl_tb_pkg;
           logic [7:0] flags = payload_byte(payload, offset + 4);
           bit write = channel == 16 ? flags[0] : flags[2];
           tunnel_header_at[2 * (channel - 16) + int'(write)][offset]++;
+          if (channel == 16 && record_requests && offset + 3 + length <= FLIT_PAYLOAD)
+            request_log.push_back('{tag: payload_byte(payload, offset + 3), write: write,
+                                    address: payload[8*(offset+5)+:32],
+                                    data: write ? payload[8*(offset+9)+:32] : 32'h0,
+                                    seq: flit_seq, cycle: flit_start});
         end
         if (channel < 16 && header[12]) eop[channel] = 1'b1;
         if (channel < 16) begin

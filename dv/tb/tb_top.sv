@@ -3428,6 +3428,206 @@ module tb_top #(
     expect_count(DIE_A, REG_CNT_TUNNEL_TIMEOUT, "CNT_TUNNEL_TIMEOUT", 2, 2);
   endtask
 
+  // tunnel accesses on both dies under training drops placed at a sweep of cycles after an acceptance
+
+  localparam int DROP_TIMEOUT = 305;
+  localparam int DROP_DOWN = 1000;
+  localparam int DROP_ROUNDS = 64;
+  localparam int DROP_SPAN = 16;
+
+  bit drop_issuing;
+  longint drop_falls [$];
+  bit drop_streams;
+  int drop_pushed [2];
+
+  function automatic void drop_top_up(int die);
+    if (!drop_issuing || axil_requests[die].size() >= 2) return;
+    axil_queue(die, stimulus.chance(50), 32'h00A0_0000 | (32'(die) << 16) | 32'(4 * drop_pushed[die]),
+               32'(stimulus.next()));
+    drop_pushed[die]++;
+  endfunction
+
+  task automatic drop_traffic();
+    while (drop_streams || drop_issuing) begin
+      for (int d = 0; d < 2; d++) begin
+        drop_top_up(d);
+        if (drop_streams)
+          for (int c = 0; c < N; c++) if (queued_beats(d, c) < 8) add_packet(d, c, 1, 200, KEEP_RANDOM_LAST);
+      end
+      @(posedge clk);
+    end
+  endtask
+
+  always @(posedge clk) if (drop_streams && $fell(train_done[DIE_A])) drop_falls.push_back(cycle);
+
+  task automatic drop_wait_accept(input int die);
+    int waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!(s_arvalid[die] && s_arready[die]) && !(s_awvalid[die] && s_awready[die]) &&
+               !(s_wvalid[die] && s_wready[die]) && waited < 3000);
+    if (waited >= 3000) error($sformatf("die %s accepted no tunnel access in 3000 cycles", die_name(die)));
+  endtask
+
+  // every access of one die against its requests on that die's wire and the far manager port
+  function automatic void drop_check(int die);
+    string near = die_name(die);
+    string far_die = die_name(1 - die);
+    axil_access_t accepted [$];
+    axil_access_t far [$];
+    wire_request_t on_wire [logic [31:0]];
+    int index_of [logic [31:0]];
+    int far_count [logic [31:0]];
+    longint far_cycle [logic [31:0]];
+    int last_far = -1;
+    int tag_base = -1;
+    int withdrawn = 0;
+    int sent_late = 0;
+
+    accepted = axil_results[die];
+    accepted.sort() with (2 * item.queued_cycle + (item.write ? 0 : 1));
+    foreach (accepted[i]) index_of[accepted[i].address] = i;
+
+    foreach (monitor[die].request_log[i]) begin
+      wire_request_t request = monitor[die].request_log[i];
+      if (on_wire.exists(request.address))
+        error($sformatf("seed %0d die %s: request for 0x%08h in two new DATA flits, seq %0d at cycle %0d and seq %0d at cycle %0d",
+                        seed, near, request.address, on_wire[request.address].seq, on_wire[request.address].cycle,
+                        request.seq, request.cycle));
+      else if (!index_of.exists(request.address))
+        error($sformatf("seed %0d die %s: request tag %0d for 0x%08h on the wire at cycle %0d, no such access accepted",
+                        seed, near, request.tag, request.address, request.cycle));
+      else begin
+        on_wire[request.address] = request;
+        if (tag_base < 0) tag_base = int'(request.tag - 8'(index_of[request.address]));
+      end
+    end
+
+    far = axil_served[1 - die];
+    foreach (far[i]) begin
+      if (!index_of.exists(far[i].address)) begin
+        error($sformatf("seed %0d die %s issued a %s of 0x%08h at cycle %0d that die %s never accepted", seed,
+                        far_die, far[i].write ? string'("write") : string'("read"), far[i].address,
+                        far[i].done_cycle, near));
+        continue;
+      end
+      if (far_count.exists(far[i].address)) far_count[far[i].address]++;
+      else begin
+        far_count[far[i].address] = 1;
+        far_cycle[far[i].address] = far[i].done_cycle;
+      end
+      if (index_of[far[i].address] < last_far)
+        error($sformatf("seed %0d die %s issued 0x%08h at cycle %0d after an access that die %s accepted later",
+                        seed, far_die, far[i].address, far[i].done_cycle, near));
+      else last_far = index_of[far[i].address];
+    end
+
+    foreach (accepted[i]) begin
+      axil_access_t access = accepted[i];
+      string name = $sformatf("seed %0d die %s %s 0x%08h tag %0d accepted at cycle %0d", seed, near,
+                              access.write ? string'("write") : string'("read"), access.address,
+                              (tag_base + i) % 256, access.queued_cycle);
+      bit sent = on_wire.exists(access.address);
+      longint sent_cycle = sent ? on_wire[access.address].cycle : -1;
+      int issued = far_count.exists(access.address) ? far_count[access.address] : 0;
+      longint taken = access.done_cycle - access.queued_cycle;
+
+      if (sent) begin
+        wire_request_t request = on_wire[access.address];
+        if (int'(request.tag) != (tag_base + i) % 256)
+          error($sformatf("%s: tag %0d on the wire, expected %0d from the order of acceptance", name, request.tag,
+                          (tag_base + i) % 256));
+        if (request.write != access.write || (access.write && request.data !== access.data))
+          error($sformatf("%s: request on the wire as a %s with data 0x%08h, expected data 0x%08h", name,
+                          request.write ? string'("write") : string'("read"), request.data, access.data));
+      end
+      if (issued > 0) begin
+        axil_access_t issued_access;
+        foreach (far[k]) if (far[k].address == access.address) issued_access = far[k];
+        if (issued_access.write != access.write || (access.write && issued_access.data !== access.data))
+          error($sformatf("%s: issued on die %s as a %s with data 0x%08h, expected data 0x%08h", name, far_die,
+                          issued_access.write ? string'("write") : string'("read"), issued_access.data, access.data));
+      end
+
+      if (access.response == 2'b00) begin
+        expect_okay(die, access);
+        if (issued != 1)
+          error($sformatf("%s: ended OKAY at cycle %0d, expected issued once on die %s, seen %0d times", name,
+                          access.done_cycle, far_die, issued));
+      end else if (access.response == 2'b10) begin
+        expect_slverr(die, access, DROP_TIMEOUT + 64);
+        if (taken < DROP_TIMEOUT)
+          error($sformatf("%s: SLVERR %0d cycles after it was accepted, before its timeout of %0d", name, taken,
+                          DROP_TIMEOUT));
+        if (!sent || sent_cycle > access.done_cycle) begin
+          longint fall = -1;
+          foreach (drop_falls[k]) if (drop_falls[k] <= access.done_cycle) fall = drop_falls[k];
+          name = $sformatf("%s, train_done fell at cycle %0d", name, fall);
+          withdrawn++;
+          if (sent) begin
+            sent_late++;
+            error($sformatf("%s: ended with SLVERR at cycle %0d before its request was on die %s's wire, expected never sent, seen sent at cycle %0d in seq %0d",
+                            name, access.done_cycle, near, sent_cycle, on_wire[access.address].seq));
+          end
+          if (issued > 0)
+            error($sformatf("%s: ended with SLVERR at cycle %0d before its request was on die %s's wire, expected never issued on die %s, seen issued at cycle %0d",
+                            name, access.done_cycle, near, far_die, far_cycle[access.address]));
+        end else if (issued > 1) begin
+          error($sformatf("%s: expected issued at most once on die %s, seen %0d times", name, far_die, issued));
+        end
+      end else begin
+        error($sformatf("%s: response %b, expected OKAY or SLVERR", name, access.response));
+      end
+    end
+
+    $display("die %s: %0d accesses, %0d on the wire, %0d ended with SLVERR before their request was sent, %0d of those sent later",
+             near, accepted.size(), on_wire.size(), withdrawn, sent_late);
+    result($sformatf("tunnel_withdrawn_%s", near), real'(withdrawn), "accesses");
+    if (withdrawn == 0)
+      error($sformatf("case not reached: no access of die %s ended with SLVERR before its request was sent", near));
+  endfunction
+
+  task automatic test_tunnel_train_drop();
+    for (int d = 0; d < 2; d++) begin
+      apb_write(d, REG_TUNNEL_TIMEOUT, 32'(DROP_TIMEOUT));
+      apb_wait(d);
+      axil_queued[d] = 1'b1;
+      axil_delay_max[d] = 20;
+      axil_served[d].delete();
+      monitor[d].record_requests = 1'b1;
+    end
+    set_ports(50, 80);
+    drop_issuing = 1'b1;
+    drop_streams = 1'b1;
+
+    fork
+      drop_traffic();
+      begin
+        repeat (300) @(posedge clk);
+        for (int round = 0; round < DROP_ROUNDS; round++) begin
+          int die = round % 2;
+          int offset = (round / 2 + int'(seed)) % DROP_SPAN;
+          int down = DROP_DOWN + stimulus.range(0, 40);
+          drop_wait_accept(die);
+          repeat (offset) @(posedge clk);
+          $display("cycle %0d: train_done held low for %0d cycles, %0d cycles after an access accepted on die %s",
+                   cycle, down, offset, die_name(die));
+          u_phy.force_retrain(down);
+          repeat (down) @(posedge clk);
+          wait_link(5000);
+          repeat (stimulus.range(150, 400)) @(posedge clk);
+        end
+        drop_issuing = 1'b0;
+        for (int d = 0; d < 2; d++) axil_wait(d, drop_pushed[d], 20000);
+        drop_streams = 1'b0;
+      end
+    join
+    drain(60000);
+    repeat (1000) @(posedge clk);
+    for (int d = 0; d < 2; d++) drop_check(d);
+  endtask
+
   // a restarted side meets an INIT of its peer's previous epoch
 
   localparam logic [2:0] STATE_INIT = 3'd2;
@@ -3656,6 +3856,7 @@ module tb_top #(
       "restart_discard": test_restart_discard();
       "apb_read_pwdata": test_apb_read_pwdata();
       "tunnel_withdraw": test_tunnel_withdraw();
+      "tunnel_train_drop": test_tunnel_train_drop();
       "init_stale_credit": test_init_stale_credit();
       default: error($sformatf("unknown test %s", test_name));
     endcase
