@@ -525,6 +525,11 @@ request waited at most 72 cycles. It also checks that the credit vectors
 converge in both directions and that replays crossed the wrap and included
 three-piece flits. The receiver's flit queue assertion stays on throughout.
 
+The testbench ties ``i_phy_trained`` high. A flit chosen in the cycle of a
+training drop is covered at the top level by ``tunnel_train_drop``, which
+places drops 0 to 15 cycles after tunnel accesses are accepted (see
+``verification.rst``).
+
 .. list-table:: Runs with the replay built
    :header-rows: 1
 
