@@ -667,7 +667,7 @@ testbench moves a count by up to seven in a cycle. ``bl_rxbuf`` and
 fewer) if the limit on the input were narrowed to match.
 
 Because a flit buffer is free again in the cycle its flit starts,
-``o_grant_ready`` and ``o_rd_push`` depend combinationally on the slot choice
+``o_grant_ready`` and ``o_rd_push`` depend combinationally on the flit start
 and so on ``i_link_state``, ``i_tx_enable``, ``i_phy_trained`` and the replay
 state. In the unit-alone synthesis, where every port has 40% of the period
 outside the unit, that input-to-output path misses by 158 ps at the slow
