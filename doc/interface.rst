@@ -518,21 +518,31 @@ AXI4-Lite manager port. The far side returns one response segment (channel 17)
 per request, in request order, and the local side completes the accesses on B
 and R in the order they were accepted.
 
-Up to four accesses are outstanding. An access is outstanding from its
-acceptance until its response is raised on B or R. ``o_s_axil_awready`` and
-``o_s_axil_wready`` are raised together, and only in a cycle in which
-``i_s_axil_awvalid`` and ``i_s_axil_wvalid`` are both high, so a write is
-accepted with its address and data in one cycle. ``o_s_axil_arready`` does not
-depend on the write channels. A read is therefore never held behind a write
-address whose data has not arrived, and a manager may hold the data of a
-write until a read issued after its address has returned. All three are low
-when four accesses are outstanding. ``o_s_axil_arready`` is also low while an
-accepted read waits to be queued, and ``o_s_axil_awready`` and
-``o_s_axil_wready`` while an accepted write waits. When only one more access
-can be accepted and ``i_s_axil_arvalid`` is high, the read takes it and the
-write waits. Accesses are queued, sent and completed in the order of
-acceptance, and a read and a write accepted in the same cycle are queued with
-the write first.
+Up to four accesses are outstanding. A read is outstanding from its AR
+handshake, and a write from the handshake of its first half (AW or W), until
+its B or R handshake. The AW and W handshakes of a write are independent, so
+they can come in either order or in the same cycle. A write is accepted in
+the cycle its second half is taken. The three ready outputs are decoded from
+registers, so no input other than ``i_rst_n`` changes them within a cycle.
+
+``o_s_axil_awready`` is low while a write address is held, ``o_s_axil_wready``
+while write data is held, and ``o_s_axil_arready`` while an accepted read
+waits to be queued. Otherwise all three are high while two or more accesses
+are free. The missing half of a held write is always taken, because its
+access is already counted. When exactly one access is free, it goes to a
+write only if ``i_s_axil_awvalid`` and ``i_s_axil_wvalid`` were both high
+and not taken in the previous cycle, and either ``i_s_axil_arvalid`` was not
+or an accepted read still waits to be queued. Both halves of that write are
+then taken together and ``o_s_axil_arready`` is low. In every other case the
+last access is offered to a read, with ``o_s_axil_awready`` and
+``o_s_axil_wready`` low. A read therefore never waits on W, and a manager may
+hold the data of a write until a read issued after its address has returned.
+All three are low when four accesses are outstanding, apart from the missing
+half of a held write.
+
+Accesses are queued, sent and completed in the order of acceptance, so a
+read accepted between the two halves of a write goes ahead of that write. A
+read and a write accepted in the same cycle are queued with the write first.
 
 Every access carries an 8-bit tag, taken from a counter that advances by one
 for every queued access and is reset only by ``i_rst_n``. A response segment
@@ -960,13 +970,17 @@ When requests meet
        Otherwise it ends with SLVERR, and its request is never sent unless
        it was sent before the link left ACTIVE.
    * - AW and W of one write on the subordinate port
-     - accepted together in one cycle, once both are valid
+     - each is taken on its own handshake, and the write is accepted with
+       the second
    * - AW valid without W, and AR, on the subordinate port
      - the read is accepted and completes, and the write waits for its data
    * - AR and a write accepted in the same cycle
      - the write is queued first
    * - AR and a write, with room for one more access
-     - the read is accepted and the write waits
+     - the read is accepted and the write waits, unless AW and W were left
+       waiting in the previous cycle and AR was not, or an accepted read
+       waits to be queued. The write then takes the access with both halves
+       in one cycle.
    * - a request's DATA flit and the expiry of its timer in the same cycle
      - the request counts as sent, the access ends with SLVERR and its
        response is stale

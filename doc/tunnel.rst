@@ -12,23 +12,35 @@ ports and the segment layouts are specified in the interface specification
 (Register tunnel).
 
 With ``TUNNEL_EN`` at 0 neither unit is built. A small responder in
-``bl_tunnel`` then accepts one write and one read at a time and answers each
-with SLVERR in the next cycle, and the manager port, the tunnel segment
-outputs and the tunnel credits are held at zero.
+``bl_tunnel`` then holds one write and one read at a time, takes AW and W on
+their own handshakes, and answers each access with SLVERR in the cycle after
+it is complete. The manager port, the tunnel segment outputs and the tunnel
+credits are held at zero.
 
 Subordinate side
 ----------------
 
-A write (AW and W together) and a read (AR) each have a one-entry holding
-register behind its own clock gate. AWREADY and WREADY are one signal, raised
-only while AWVALID and WVALID are both high, so no address waits for its data
-and ARREADY never waits on the write channels. A table of four entries
-(``TUNNEL_OUTSTANDING``) holds the queued accesses, and an entry is reserved
-as soon as an access is accepted, so a held access can always be queued. When
-one entry is left, a waiting read takes it. One access is queued per cycle. A
-read held with no write ahead of it goes first. A read that arrives while a
-write is held, or together with one, is marked as behind that write and waits
-until the write is queued.
+A write address, its data and a read address each have a one-entry holding
+register behind its own clock gate. AW and W are taken on their own
+handshakes, and a write is complete when both halves are held. A table of
+four entries (``TUNNEL_OUTSTANDING``) holds the queued accesses. An entry is
+reserved at the first handshake of an access, so a held access can always be
+queued and the missing half of a held write can always be taken.
+
+The ready outputs are decoded from the held flags, the table pointers and
+three flags that record whether AWVALID, WVALID and ARVALID were left waiting
+in the previous cycle. A write may take the last free entry only when both
+of its halves were left waiting, because both must still be valid and are
+then taken in one cycle, so no half write ever holds the last entry. A read
+takes it when AR was left waiting too or no such write was, unless a read is
+already held. The priority costs one flag per channel and one cycle for a
+write that arrives with one entry free.
+
+One access is queued per cycle. A read held with no complete write ahead of
+it goes first. A read taken while a complete write is held, or in the cycle a
+write's second half is taken, is marked as behind that write and waits until
+the write is queued. A read taken while only one half of a write is held is
+ahead of it.
 
 The table is a ring with four pointers, which always keep the order head,
 match, send, tail. Match, send and tail are 8-bit counts of queued accesses,
@@ -156,8 +168,11 @@ Timing
 
    * - path
      - cycles
-   * - AW and W (or AR) accepted to ``o_tun_req_valid``
+   * - second half of a write (or AR) taken to ``o_tun_req_valid``
      - 2, or 3 when a response completes an access in the queueing cycle
+   * - AW and W valid with one entry free and no read waiting, to their
+       handshake
+     - 1
    * - response segment received to BVALID or RVALID, idle table
      - 1
    * - request segment received to AWVALID or ARVALID, idle port
@@ -190,7 +205,13 @@ Assertions
        response completes one, and no request is popped while none is
        offered
    * - ``bl_tunnel_axil_sub``
-     - AWREADY is raised only with AWVALID and WVALID high
+     - a held channel is not ready, the missing half of a held write is
+       ready, and with two or more entries free every other channel is ready
+   * - ``bl_tunnel_axil_sub``
+     - with one entry free a write is offered it only whole, after AW and W
+       were left waiting in the previous cycle, and never together with a
+       read. A read is offered it when AR was left waiting or no whole write
+       was.
    * - ``bl_tunnel_axil_sub``
      - a request is reported sent or dropped only while one is unsent, a
        sent request belongs to an outstanding access and a dropped one to an

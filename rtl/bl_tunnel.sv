@@ -264,22 +264,28 @@ module bl_tunnel #(
   end else begin : g_no_tunnel
     localparam logic [1:0] RESP_SLVERR = 2'b10;
 
-    // every access ends with SLVERR, a write taken with its address and data together
-    logic bvalid_r;
+    // every access ends with SLVERR, and a write holds both halves until B is taken
+    logic aw_held_r;
+    logic w_held_r;
+    logic write_done;
     logic rvalid_r;
 
-    assign o_s_axil_awready = i_rst_n && i_s_axil_awvalid && i_s_axil_wvalid && !bvalid_r;
-    assign o_s_axil_wready  = o_s_axil_awready;
+    assign write_done = aw_held_r && w_held_r;
+    assign o_s_axil_awready = i_rst_n && !aw_held_r;
+    assign o_s_axil_wready  = i_rst_n && !w_held_r;
 
     always_ff @(posedge i_clk) begin
       if (!i_rst_n) begin
-        bvalid_r <= 1'b0;
-        rvalid_r <= 1'b0;
+        aw_held_r <= 1'b0;
+        w_held_r  <= 1'b0;
+        rvalid_r  <= 1'b0;
       end else begin
-        if (bvalid_r) begin
-          bvalid_r <= !i_s_axil_bready;
+        if (write_done) begin
+          aw_held_r <= !i_s_axil_bready;
+          w_held_r  <= !i_s_axil_bready;
         end else begin
-          bvalid_r <= o_s_axil_awready;
+          aw_held_r <= aw_held_r || i_s_axil_awvalid;
+          w_held_r  <= w_held_r || i_s_axil_wvalid;
         end
 
         if (rvalid_r) begin
@@ -290,7 +296,7 @@ module bl_tunnel #(
       end
     end
 
-    assign o_s_axil_bvalid = bvalid_r && i_rst_n;
+    assign o_s_axil_bvalid = write_done && i_rst_n;
     assign o_s_axil_bresp = RESP_SLVERR;
     assign o_s_axil_arready = i_rst_n && !rvalid_r;
     assign o_s_axil_rvalid = rvalid_r && i_rst_n;

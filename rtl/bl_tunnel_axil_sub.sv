@@ -76,7 +76,8 @@ module bl_tunnel_axil_sub #(
   localparam int unsigned RSP_DATA_LSB = 16;
 
   // write and read holding registers
-  logic write_held_r;
+  logic aw_held_r;
+  logic w_held_r;
   logic [ADDR_WIDTH-1:0] aw_addr_r;
   logic [2:0] aw_prot_r;
   logic [DATA_WIDTH-1:0] w_data_r;
@@ -85,6 +86,11 @@ module bl_tunnel_axil_sub #(
   logic ar_behind_r;
   logic [ADDR_WIDTH-1:0] ar_addr_r;
   logic [2:0] ar_prot_r;
+
+  // handshakes left waiting in the previous cycle
+  logic aw_waiting_r;
+  logic w_waiting_r;
+  logic ar_waiting_r;
 
   // Access table pointers, head <= match <= send <= tail. Match, send and tail
   // count every queued access in full, so they are also the tags of their
@@ -119,8 +125,16 @@ module bl_tunnel_axil_sub #(
   logic table_full;
   logic [POINTER_WIDTH-1:0] reserved;
   logic [POINTER_WIDTH-1:0] free;
-  logic write_take;
+  logic write_held;
+  logic write_full;
+  logic write_claim;
+  logic offer_write;
+  logic offer_read;
+  logic aw_take;
+  logic w_take;
   logic ar_take;
+  logic aw_held_nxt;
+  logic w_held_nxt;
   logic enq_write;
   logic enq_read;
   logic enq;
@@ -152,55 +166,82 @@ module bl_tunnel_axil_sub #(
   assign send_index = send_r[INDEX_WIDTH-1:0];
   assign tail_index = tail_r[INDEX_WIDTH-1:0];
 
-  // acceptance, a table entry is reserved when the access is taken
+  // acceptance, a table entry is reserved by the first handshake of an access
   assign match_low = match_r[POINTER_WIDTH-1:0];
   assign send_low = send_r[POINTER_WIDTH-1:0];
   assign tail_low = tail_r[POINTER_WIDTH-1:0];
   assign used = tail_low - head_r;
   assign table_full = used == POINTER_WIDTH'(OUTSTANDING);
-  assign reserved = used + POINTER_WIDTH'(write_held_r) + POINTER_WIDTH'(ar_held_r);
+  assign write_held = aw_held_r || w_held_r;
+  assign write_full = aw_held_r && w_held_r;
+  assign reserved = used + POINTER_WIDTH'(write_held) + POINTER_WIDTH'(ar_held_r);
   assign free = POINTER_WIDTH'(OUTSTANDING) - reserved;
 
-  // A write is taken only with its address and data together, so no read
-  // waits on W. A read taken in the same cycle gets the last free entry.
-  assign o_s_axil_arready = i_rst_n && !ar_held_r && free != '0;
-  assign o_s_axil_awready = i_rst_n && i_s_axil_awvalid && i_s_axil_wvalid && !write_held_r
-      && free > POINTER_WIDTH'(ar_take);
-  assign o_s_axil_wready = o_s_axil_awready;
+  // The readies depend on registers only, as AXI allows no path from an input
+  // to an output. The last free entry goes to a write only when AW and W were
+  // both left waiting in the previous cycle, because both are then still valid
+  // and are taken together. Otherwise it is offered to a read.
+  assign write_claim = aw_waiting_r && w_waiting_r && (!ar_waiting_r || ar_held_r);
+  assign offer_write = free > POINTER_WIDTH'(1) || (free == POINTER_WIDTH'(1) && write_claim);
+  assign offer_read = free > POINTER_WIDTH'(1) || (free == POINTER_WIDTH'(1) && !write_claim);
 
-  assign write_take = o_s_axil_awready;
+  assign o_s_axil_awready = i_rst_n && !aw_held_r && (w_held_r || offer_write);
+  assign o_s_axil_wready = i_rst_n && !w_held_r && (aw_held_r || offer_write);
+  assign o_s_axil_arready = i_rst_n && !ar_held_r && offer_read;
+
+  assign aw_take = i_s_axil_awvalid && o_s_axil_awready;
+  assign w_take = i_s_axil_wvalid && o_s_axil_wready;
   assign ar_take = i_s_axil_arvalid && o_s_axil_arready;
 
   // An older read goes ahead of a write. Nothing is queued in a cycle that
   // completes an access, so the table takes one result word per cycle.
   assign enq_read = ar_held_r && !ar_behind_r && !rsp_hit;
-  assign enq_write = write_held_r && !(ar_held_r && !ar_behind_r) && !rsp_hit;
+  assign enq_write = write_full && !(ar_held_r && !ar_behind_r) && !rsp_hit;
   assign enq = enq_read || enq_write;
+
+  assign aw_held_nxt = (aw_held_r && !enq_write) || aw_take;
+  assign w_held_nxt = (w_held_r && !enq_write) || w_take;
 
   always_ff @(posedge i_clk) begin
     if (!i_rst_n) begin
-      write_held_r <= 1'b0;
+      aw_held_r    <= 1'b0;
+      w_held_r     <= 1'b0;
       ar_held_r    <= 1'b0;
       ar_behind_r  <= 1'b0;
+      aw_waiting_r <= 1'b0;
+      w_waiting_r  <= 1'b0;
+      ar_waiting_r <= 1'b0;
     end else begin
-      write_held_r <= write_take || (write_held_r && !enq_write);
+      aw_held_r    <= aw_held_nxt;
+      w_held_r     <= w_held_nxt;
       ar_held_r    <= ar_take || (ar_held_r && !enq_read);
+      aw_waiting_r <= i_s_axil_awvalid && !o_s_axil_awready;
+      w_waiting_r  <= i_s_axil_wvalid && !o_s_axil_wready;
+      ar_waiting_r <= i_s_axil_arvalid && !o_s_axil_arready;
       if (ar_take) begin
-        ar_behind_r <= (write_held_r && !enq_write) || write_take;
+        ar_behind_r <= aw_held_nxt && w_held_nxt;
       end else if (enq_write) begin
         ar_behind_r <= 1'b0;
       end
     end
   end
 
-  logic write_gclk;
+  logic aw_gclk;
+  logic w_gclk;
   logic ar_gclk;
 
-  bl_clock_gate u_write_gate (
+  bl_clock_gate u_aw_gate (
       .i_clk    (i_clk),
-      .i_en     (write_take),
+      .i_en     (aw_take),
       .i_test_en(1'b0),
-      .o_gclk   (write_gclk)
+      .o_gclk   (aw_gclk)
+  );
+
+  bl_clock_gate u_w_gate (
+      .i_clk    (i_clk),
+      .i_en     (w_take),
+      .i_test_en(1'b0),
+      .o_gclk   (w_gclk)
   );
 
   bl_clock_gate u_ar_gate (
@@ -210,11 +251,14 @@ module bl_tunnel_axil_sub #(
       .o_gclk   (ar_gclk)
   );
 
-  always_ff @(posedge write_gclk) begin
+  always_ff @(posedge aw_gclk) begin
     aw_addr_r <= i_s_axil_awaddr;
     aw_prot_r <= i_s_axil_awprot;
-    w_data_r  <= i_s_axil_wdata;
-    w_strb_r  <= i_s_axil_wstrb;
+  end
+
+  always_ff @(posedge w_gclk) begin
+    w_data_r <= i_s_axil_wdata;
+    w_strb_r <= i_s_axil_wstrb;
   end
 
   always_ff @(posedge ar_gclk) begin
@@ -456,7 +500,7 @@ module bl_tunnel_axil_sub #(
   assign o_credit_rsp = credit_r;
   assign o_timeout = timeout_r;
   assign o_stale = stale_r;
-  assign o_busy = send_low != tail_low || write_held_r || ar_held_r;
+  assign o_busy = send_low != tail_low || write_held || ar_held_r;
 
   // Popped requests wait in the transmitter until their DATA flit is sent.
   // They leave it in pop order, so the oldest of them belongs to an access
@@ -528,10 +572,37 @@ module bl_tunnel_axil_sub #(
   assert property (@(posedge i_clk) disable iff (!i_rst_n) enq |-> !table_full)
   else $error("bl_tunnel_axil_sub: access queued into a full table");
 
-  a_write_together :
+  a_held_not_ready :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
-    o_s_axil_awready |-> o_s_axil_wready && i_s_axil_awvalid && i_s_axil_wvalid)
-  else $error("bl_tunnel_axil_sub: write address taken without its data");
+    !(aw_held_r && o_s_axil_awready) && !(w_held_r && o_s_axil_wready)
+    && !(ar_held_r && o_s_axil_arready))
+  else $error("bl_tunnel_axil_sub: ready raised while its channel is held");
+
+  a_missing_half :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    aw_held_r != w_held_r |-> o_s_axil_awready || o_s_axil_wready)
+  else $error("bl_tunnel_axil_sub: missing half of a held write not taken");
+
+  a_two_free :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free > POINTER_WIDTH'(1) |-> o_s_axil_awready == !aw_held_r && o_s_axil_wready == !w_held_r
+    && o_s_axil_arready == !ar_held_r)
+  else $error("bl_tunnel_axil_sub: ready low with two or more entries free");
+
+  a_last_whole_write :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free == POINTER_WIDTH'(1) && !write_held && (o_s_axil_awready || o_s_axil_wready)
+    |-> o_s_axil_awready && o_s_axil_wready && !o_s_axil_arready
+    && $past(i_s_axil_awvalid && !o_s_axil_awready && i_s_axil_wvalid && !o_s_axil_wready))
+  else $error("bl_tunnel_axil_sub: last entry offered to a write not seen waiting, or to a read too");
+
+  a_last_read :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    free == POINTER_WIDTH'(1) && !ar_held_r
+    && ($past(i_s_axil_arvalid && !o_s_axil_arready)
+    || !$past(i_s_axil_awvalid && !o_s_axil_awready && i_s_axil_wvalid && !o_s_axil_wready))
+    |-> o_s_axil_arready)
+  else $error("bl_tunnel_axil_sub: last entry not offered to a read");
 
   a_unsent_known :
   assert property (@(posedge i_clk) disable iff (!i_rst_n || i_flush)
