@@ -2660,7 +2660,8 @@ module tb_top #(
   initial begin
     string name;
     if ($value$plusargs("test=%s", name) &&
-        (name == "egress_share_15" || name == "egress_share_13" || name == "egress_wait_all"))
+        (name == "egress_share_15" || name == "egress_share_13" || name == "egress_wait_all" ||
+         name == "egress_share_every_port"))
       rx_monitor = new("die B rx");
   end
 
@@ -2899,11 +2900,11 @@ module tb_top #(
 
   longint feed_stop;
 
-  task automatic share_feed(input int channel);
+  task automatic share_feed(input int channel, input int min_length, input int max_length);
     while (cycle < feed_stop) begin
       for (int c = 0; c < N; c++) begin
         if (c == channel) begin
-          if (queued_beats(DIE_A, c) < 256) add_packet(DIE_A, c, 1008, 1008, KEEP_FULL);
+          if (queued_beats(DIE_A, c) < 256) add_packet(DIE_A, c, min_length, max_length, KEEP_FULL);
         end else if (queued_beats(DIE_A, c) < 24) begin
           add_packet(DIE_A, c, 1, 96, KEEP_RANDOM_LAST);
         end
@@ -2927,7 +2928,7 @@ module tb_top #(
     for (int c = 0; c < N; c++) if (c != channel) sink_ready_percent[DIE_B][c] = SHARE_OTHER_READY;
     feed_stop = 64'h7fff_ffff_ffff_ffff;
     fork
-      share_feed(channel);
+      share_feed(channel, 1008, 1008);
     join_none
     for (int round = 0; round < SHARE_ROUNDS; round++) begin
       int waited = 0;
@@ -2958,12 +2959,71 @@ module tb_top #(
     drain(60000);
   endtask
 
+  // Every port in turn with the rounds of egress_share_15, a fixed ready time and 56 to 64 beat
+  // packets. The floor of 0.63 beats per cycle is the figure the missed 7-in-8 target is listed at.
+  localparam int SWEEP_READY = 400;
+  localparam int SWEEP_MIN_LENGTH = 448;
+  localparam int SWEEP_MAX_LENGTH = 512;
+  localparam int SWEEP_FLOOR_BEATS = 63;
+  localparam int SWEEP_FLOOR_CYCLES = 100;
+
+  task automatic test_egress_share_every_port();
+    string below = "";
+    real floor = real'(SWEEP_FLOOR_BEATS) / real'(SWEEP_FLOOR_CYCLES);
+
+    share_setup();
+    wait_watch = 1'b1;
+    for (int channel = 0; channel < N; channel++) begin
+      real share;
+
+      share_beats = 0;
+      share_cycles = 0;
+      for (int c = 0; c < N; c++) if (c != channel) sink_ready_percent[DIE_B][c] = SHARE_OTHER_READY;
+      feed_stop = 64'h7fff_ffff_ffff_ffff;
+      fork
+        share_feed(channel, SWEEP_MIN_LENGTH, SWEEP_MAX_LENGTH);
+      join_none
+
+      // stall, then a fixed ready time
+      for (int round = 0; round < SHARE_ROUNDS; round++) begin
+        sink_stall[DIE_B][channel] = 1'b1;
+        repeat (SHARE_STALL) @(posedge clk);
+        $display("cycle %0d: port %0d round %0d, ready with %0d segments stored", cycle, channel, round,
+                 tracked[DIE_A][channel].size());
+        sink_stall[DIE_B][channel] = 1'b0;
+        share_channel = channel;
+        repeat (SWEEP_READY) @(posedge clk);
+        share_channel = -1;
+      end
+      feed_stop = cycle;
+      for (int c = 0; c < N; c++) sink_ready_percent[DIE_B][c] = 100;
+
+      share = share_cycles == 0 ? 0.0 : real'(share_beats) / real'(share_cycles);
+      result($sformatf("egress_share_channel_%0d", channel), share, "beats/cycle");
+      $display("port %0d: %0d beats in %0d cycles with more than %0d segments stored, %0.3f beats per cycle",
+               channel, share_beats, share_cycles, SHARE_STORED_OVER, share);
+      if (share_cycles == 0 || share_beats * SWEEP_FLOOR_CYCLES < share_cycles * SWEEP_FLOOR_BEATS)
+        below = {below, $sformatf("%sport %0d %0d beats in %0d cycles (%0.3f)", below == "" ? "" : ", ",
+                                  channel, share_beats, share_cycles, share)};
+      drain(60000);
+    end
+    wait_watch = 1'b0;
+
+    result("egress_wait_max", real'(wait_max), "cycles");
+    if (below != "")
+      error($sformatf("seed %0d, B egress ports under the floor of %0.2f beats per cycle with more than %0d of their segments stored: %s",
+                      seed, floor, SHARE_STORED_OVER, below));
+    if (wait_max > EGRESS_WAIT_BOUND)
+      error($sformatf("B egress port %0d was ready with a stored segment and took no beat for %0d cycles (cycles %0d to %0d), bound %0d",
+                      wait_port, wait_max, wait_end - wait_max + 1, wait_end, EGRESS_WAIT_BOUND));
+  endtask
+
   task automatic test_egress_wait_all();
     longint start;
     share_setup();
     feed_stop = cycle + WAIT_STALL + WAIT_RUN;
     fork
-      share_feed(15);
+      share_feed(15, 1008, 1008);
     join_none
     for (int c = 0; c < N; c++) sink_stall[DIE_B][c] = 1'b1;
     repeat (WAIT_STALL) @(posedge clk);
@@ -3647,6 +3707,7 @@ module tb_top #(
       "egress_share_15": test_egress_share(15);
       "egress_share_13": test_egress_share(13);
       "egress_wait_all": test_egress_wait_all();
+      "egress_share_every_port": test_egress_share_every_port();
       "proto_kind": test_proto_kind();
       "init_cross_reset": test_init_cross_reset();
       "tunnel_hold_w_one": test_tunnel_hold_w(1);
