@@ -679,6 +679,21 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        without a beat, the bound of the interface specification (Stream
        channels). Reported as ``egress_wait_max``
      - egress lane sharing after a stall of every port
+   * - ``egress_share_every_port``
+     - as ``egress_share_15`` for each of B's ports in turn, 0 to 15, with
+       packets of 56 to 64 full beats on the measured channel. Each round
+       holds the port not ready for 2,500 cycles and then ready for exactly
+       400 cycles, and the traffic drains before the next port. A round that
+       starts with two or fewer segments stored is an error
+     - over the cycles in which the port is ready and more than two of its
+       segments are stored, at least 0.63 beats per cycle on every port (the
+       7-in-8 target stays with ``egress_share_15`` and ``egress_share_13``).
+       One error names every port under the floor with its beats, cycles and
+       figure. No port that is ready with a stored segment goes more than
+       128 cycles without a beat at any time in the test, drains included.
+       Reported per port as ``egress_share_channel`` and as
+       ``egress_wait_max``
+     - egress lane sharing on every port
    * - ``rate_after_reset``
      - channel 9 backlogged with full 1,024-byte packets each way for 3,000
        cycles, B reset for 40 cycles, then ``one_channel_rate``

@@ -2990,6 +2990,9 @@ module tb_top #(
         repeat (SHARE_STALL) @(posedge clk);
         $display("cycle %0d: port %0d round %0d, ready with %0d segments stored", cycle, channel, round,
                  tracked[DIE_A][channel].size());
+        if (tracked[DIE_A][channel].size() <= SHARE_STORED_OVER)
+          error($sformatf("B egress port %0d had %0d segments stored after a stall of %0d cycles in round %0d, expected more than %0d",
+                          channel, tracked[DIE_A][channel].size(), SHARE_STALL, round, SHARE_STORED_OVER));
         sink_stall[DIE_B][channel] = 1'b0;
         share_channel = channel;
         repeat (SWEEP_READY) @(posedge clk);
@@ -3002,9 +3005,11 @@ module tb_top #(
       result($sformatf("egress_share_channel_%0d", channel), share, "beats/cycle");
       $display("port %0d: %0d beats in %0d cycles with more than %0d segments stored, %0.3f beats per cycle",
                channel, share_beats, share_cycles, SHARE_STORED_OVER, share);
-      if (share_cycles == 0 || share_beats * SWEEP_FLOOR_CYCLES < share_cycles * SWEEP_FLOOR_BEATS)
-        below = {below, $sformatf("%sport %0d %0d beats in %0d cycles (%0.3f)", below == "" ? "" : ", ",
-                                  channel, share_beats, share_cycles, share)};
+      if (share_cycles == 0 || share_beats * SWEEP_FLOOR_CYCLES < share_cycles * SWEEP_FLOOR_BEATS) begin
+        if (below != "") below = {below, ", "};
+        below = {below, $sformatf("port %0d %0d beats in %0d cycles (%0.3f)", channel, share_beats, share_cycles,
+                                  share)};
+      end
       drain(60000);
     end
     wait_watch = 1'b0;
