@@ -2960,7 +2960,8 @@ module tb_top #(
   endtask
 
   // Every port in turn with the rounds of egress_share_15, a fixed ready time and 56 to 64 beat
-  // packets. The floor of 0.63 beats per cycle is the figure the missed 7-in-8 target is listed at.
+  // packets. Each port is held to a floor of 0.63 beats per cycle, and the 7-in-8 target stays with
+  // egress_share_15 and egress_share_13.
   localparam int SWEEP_READY = 400;
   localparam int SWEEP_MIN_LENGTH = 448;
   localparam int SWEEP_MAX_LENGTH = 512;
