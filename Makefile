@@ -39,8 +39,12 @@ define lint_build
 
 endef
 
+# no combinational path from an input port to an output port in any build (AMBA AXI, Clock), each
+# build traced even when an earlier one fails
 lint:
 	$(foreach b,$(BUILDS),$(call lint_build,$(b)))
+	@status=0; $(foreach b,$(BUILDS),scripts/comb_paths.sh $(b) $(BUILD)/comb $(subst -G,-G ,$(GEN_$(b))) || status=1;) \
+	  exit $$status
 
 elab:
 	@mkdir -p $(BUILD)/elab

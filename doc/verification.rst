@@ -42,13 +42,17 @@ Testbench
        (``hold_w_run``) the manager raises write address ``k`` at cycle
        ``4k``, or once the previous one was taken, and a read address two
        cycles later, and raises the write's WVALID only after the R
-       handshake of that read.
+       handshake of that read. Tasks ``set_valids`` and ``set_fields`` set
+       the valids and payloads at once, for a test that changes them within
+       one cycle.
 
 Every run starts from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on. Every random choice comes
 from a per-port xorshift generator seeded from ``+seed``, so a run repeats
 exactly. ``i_time`` is a free-running counter on each die with different
-start values, and ``i_frame_pulse`` stays low unless a test drives it.
+start values, and ``i_frame_pulse`` stays low unless a test drives it. A test
+can stretch one low phase of the clock by ``clock_hold`` time steps, so that
+it can change inputs and sample outputs several times within one cycle.
 
 Both instances are held in reset for 20 cycles and released in the same
 cycle. Every reset release, at start-up or in a test, is followed by an APB
@@ -794,6 +798,17 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        wire follow the same order. Each die has at least one access that
        ended before its request was sent
      - request taken by the transmitter in the cycle of a training drop
+   * - ``tunnel_ready_comb``
+     - link ACTIVE and each die's subordinate port idle in turn. One cycle's
+       low phase is stretched, AWVALID, WVALID and ARVALID step through all
+       eight combinations in Gray order, one time step each, and are low
+       again before the next edge. Then a read and a write
+     - ``o_s_axil_awready``, ``o_s_axil_wready``, ``o_s_axil_arready``,
+       ``o_s_axil_bvalid`` and ``o_s_axil_rvalid`` keep the values they had
+       with every valid low. No B or R follows and the far manager port
+       issues nothing. The read and the write end OKAY and are the only
+       accesses issued on the far die
+     - no combinational path through the AXI4-Lite subordinate port
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the
@@ -1095,6 +1110,23 @@ three-piece flits, a forced retrain, and the wire cases of the area revision
 (``debt_replay``, ``close_two_blocked``, ``shared_word``, ``hdr_offset_53``,
 ``egress_stall_all`` and ``one_channel_rate``). ``make test`` runs it after
 ``make top``.
+
+Static checks
+-------------
+
+``make lint`` runs Verilator ``-Wall`` and slang ``-Werror`` on each of the
+five shipped builds with that build's options, and then
+``scripts/comb_paths.sh`` on each build with the same options. The script
+elaborates the build in Yosys (``read_slang``, ``hierarchy``, ``proc``,
+``flatten`` and ``memory -nomap``) and, for every input port except
+``i_clk`` and ``i_rst_n``, selects the output ports in the input's fan-out
+cone. The cone stops at every flip-flop and latch cell, so any output reached
+is a combinational path from input to output, which AMBA AXI (Clock) forbids
+on the AXI4-Lite ports. The script names each input and output pair and fails
+on any pair, and it also fails when Yosys fails or when its log does not show
+every input traced. ``i_rst_n`` is left out because every ready and valid
+output must be low in the cycle the reset is sampled low (interface
+specification, Reset). Every build is traced even when an earlier one fails.
 
 Unit testbenches
 ----------------

@@ -39,6 +39,23 @@ module bl_axil_manager (
     o_rready = 1'b0;
   end
 
+  // valids and payloads set at once, for a test that steps them within one cycle
+  task automatic set_valids(input bit aw, input bit w, input bit ar);
+    o_awvalid = aw;
+    o_wvalid = w;
+    o_arvalid = ar;
+  endtask
+
+  task automatic set_fields(input logic [31:0] write_address, input logic [31:0] read_address,
+                            input logic [31:0] data);
+    o_awaddr = write_address;
+    o_araddr = read_address;
+    o_wdata = data;
+    o_wstrb = 4'hF;
+    o_awprot = 3'b000;
+    o_arprot = 3'b000;
+  endtask
+
   task automatic read(input logic [31:0] address, input int limit, output logic [31:0] data,
                       output logic [1:0] response, output bit timed_out);
     int waited = 0;

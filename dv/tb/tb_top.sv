@@ -41,7 +41,17 @@ module tb_top #(
   localparam logic [31:0] ID_VALUE = 32'h424C_4432;
 
   logic clk = 1'b0;
-  always #1 clk = ~clk;
+  int clock_hold;
+
+  // a test can stretch one low phase by clock_hold time steps to step inputs within a cycle
+  always begin
+    #1 clk = 1'b1;
+    #1 clk = 1'b0;
+    while (clock_hold > 0) begin
+      #1;
+      clock_hold--;
+    end
+  end
 
   always @(posedge clk) cycle <= cycle + 1;
 
@@ -3628,6 +3638,102 @@ module tb_top #(
     for (int d = 0; d < 2; d++) drop_check(d);
   endtask
 
+  // subordinate port valids stepped through every combination inside one stretched cycle
+
+  localparam int COMB_STEPS = 8;
+  localparam string COMB_NAMES [5] = '{"o_s_axil_awready", "o_s_axil_wready", "o_s_axil_arready",
+                                       "o_s_axil_bvalid", "o_s_axil_rvalid"};
+
+  task automatic comb_set_valids(input int die, input logic [2:0] valids);
+    if (die == DIE_A) g_die[0].u_axil_manager.set_valids(valids[2], valids[1], valids[0]);
+    else g_die[1].u_axil_manager.set_valids(valids[2], valids[1], valids[0]);
+  endtask
+
+  function automatic logic [4:0] comb_outputs(int die);
+    return {s_awready[die], s_wready[die], s_arready[die], s_bvalid[die], s_rvalid[die]};
+  endfunction
+
+  task automatic comb_check_cycle(input int die);
+    // gray order, so each valid rises and falls alone as well as together
+    logic [2:0] order [COMB_STEPS] = '{3'b001, 3'b011, 3'b010, 3'b110, 3'b111, 3'b101, 3'b100, 3'b000};
+    logic [4:0] start;
+    logic [4:0] changed = '0;
+    longint stepped;
+
+    @(posedge clk);
+    clock_hold = COMB_STEPS + 4;
+    @(negedge clk);
+    stepped = cycle;
+    start = comb_outputs(die);
+    foreach (order[i]) begin
+      logic [4:0] now;
+      comb_set_valids(die, order[i]);
+      #1;
+      now = comb_outputs(die);
+      for (int k = 0; k < 5; k++) begin
+        if (now[4-k] !== start[4-k] && !changed[4-k]) begin
+          changed[4-k] = 1'b1;
+          error($sformatf("seed %0d die %s: %s changed within cycle %0d, expected %b as with every valid low, seen %b with AWVALID %b WVALID %b ARVALID %b",
+                          seed, die_name(die), COMB_NAMES[k], stepped, start[4-k], now[4-k], order[i][2], order[i][1],
+                          order[i][0]));
+        end
+      end
+    end
+    if (cycle != stepped) error($sformatf("the stepped cycle %0d had a clock edge inside it", stepped));
+    @(posedge clk);
+  endtask
+
+  task automatic test_tunnel_ready_comb();
+    for (int d = 0; d < 2; d++) begin
+      logic [31:0] data;
+      logic [1:0] response;
+      bit timed_out;
+      int completions = 0;
+      logic [31:0] base = 32'h000C_0000 + (32'(d) << 12);
+
+      axil_served[1 - d].delete();
+      repeat (50) @(posedge clk);
+      if (comb_outputs(d) & 5'b00011)
+        error($sformatf("die %s: subordinate port not idle before the stepped cycle", die_name(d)));
+      if (d == DIE_A) g_die[0].u_axil_manager.set_fields(base, base + 32'h4, 32'hCAFE_0C00);
+      else g_die[1].u_axil_manager.set_fields(base, base + 32'h4, 32'hCAFE_0C01);
+      $display("cycle %0d: die %s valids stepped within one cycle", cycle, die_name(d));
+      comb_check_cycle(d);
+
+      // every valid fell before the edge, so nothing was transferred
+      repeat (300) begin
+        @(posedge clk);
+        if (s_bvalid[d] || s_rvalid[d]) completions++;
+      end
+      if (completions > 0)
+        error($sformatf("die %s: B or R valid for %0d cycles after valids that fell before the edge", die_name(d),
+                        completions));
+      if (axil_served[1 - d].size() != 0)
+        error($sformatf("die %s issued %0d accesses after valids of die %s that fell before the edge",
+                        die_name(1 - d), axil_served[1 - d].size(), die_name(d)));
+
+      // the port still works, and only these two accesses reach the far die
+      if (d == DIE_A) g_die[0].u_axil_manager.read(base + 32'h10, 4000, data, response, timed_out);
+      else g_die[1].u_axil_manager.read(base + 32'h10, 4000, data, response, timed_out);
+      if (timed_out || response != 2'b00 || data !== axil_read_value(base + 32'h10))
+        error($sformatf("die %s: read after the stepped cycle ended with %b data 0x%08h%s", die_name(d), response,
+                        data, timed_out ? string'(", timed out") : string'("")));
+      if (d == DIE_A) g_die[0].u_axil_manager.write(base + 32'h14, 32'hCAFE_0C10, 4000, response, timed_out);
+      else g_die[1].u_axil_manager.write(base + 32'h14, 32'hCAFE_0C10, 4000, response, timed_out);
+      if (timed_out || response != 2'b00)
+        error($sformatf("die %s: write after the stepped cycle ended with %b%s", die_name(d), response,
+                        timed_out ? string'(", timed out") : string'("")));
+      repeat (50) @(posedge clk);
+      if (axil_served[1 - d].size() != 2 || axil_served[1 - d][0].address != base + 32'h10 ||
+          axil_served[1 - d][1].address != base + 32'h14 || axil_served[1 - d][1].data !== 32'hCAFE_0C10)
+        error($sformatf("die %s issued %0d accesses, expected the read of 0x%08h and the write to 0x%08h",
+                        die_name(1 - d), axil_served[1 - d].size(), base + 32'h10, base + 32'h14));
+    end
+    for (int c = 0; c < N; c++)
+      for (int d = 0; d < 2; d++) add_packet(d, c, 1, 100, KEEP_FULL);
+    drain(20000);
+  endtask
+
   // a restarted side meets an INIT of its peer's previous epoch
 
   localparam logic [2:0] STATE_INIT = 3'd2;
@@ -3857,6 +3963,7 @@ module tb_top #(
       "apb_read_pwdata": test_apb_read_pwdata();
       "tunnel_withdraw": test_tunnel_withdraw();
       "tunnel_train_drop": test_tunnel_train_drop();
+      "tunnel_ready_comb": test_tunnel_ready_comb();
       "init_stale_credit": test_init_stale_credit();
       default: error($sformatf("unknown test %s", test_name));
     endcase

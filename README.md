@@ -66,7 +66,8 @@ describe the units, the protocol models, the review and the verification.
 Test command: `make ci`
 
 `make ci` runs `lint` (Verilator `-Wall` and slang `-Werror` on each of the
-five shipped builds with that build's options),
+five shipped builds with that build's options, and a Yosys check that no
+input port reaches an output port without a register between them),
 `elab` (Yosys on the five builds: no latch, loop, undriven or multiply driven
 net), `formal` (SymbiYosys, and the proof properties as concurrent SVA in
 Verilator), `coverage` and `mutants`. `coverage` builds the unit testbenches
