@@ -44,7 +44,14 @@ Testbench
        cycles later, and raises the write's WVALID only after the R
        handshake of that read. Tasks ``set_valids`` and ``set_fields`` set
        the valids and payloads at once, for a test that changes them within
-       one cycle.
+       one cycle. In channel mode (``channel_start``) AW, W and AR each show
+       their own list of items, each from a given cycle until its
+       handshake, so a write's address can come before its data
+       (``write_address_first``), after it (``write_data_first``), or the
+       valids can be fully independent (``push_aw``, ``push_w``,
+       ``push_ar``). BREADY and RREADY stay high in that mode. The
+       subordinate can also hold the next write's response for a set
+       number of cycles.
 
 Every run starts from random initial state (``--x-initial unique`` and
 ``+verilator+rand+reset+2``) with assertions on. Every random choice comes
@@ -200,6 +207,47 @@ the two must agree modulo 256 for all 34 classes in both directions, which
 shows that no credit leaked. The monitor also measures payload efficiency
 over a window (segment data bytes in DATA flits divided by 56 per DATA
 flit, replays included).
+
+AXI4-Lite port rules
+~~~~~~~~~~~~~~~~~~~~
+
+In the tests of the subordinate port's acceptance rules a checker watches the
+port of die A at every clock edge and follows its state from the handshakes
+alone. An access is held from its acceptance (for a write, from the
+handshake of its first half) until its response is raised on B or R, and at
+most four are held. The checker expects these readies in each cycle, from
+the state at the start of the cycle:
+
+.. list-table::
+   :header-rows: 1
+
+   * - free accesses
+     - AWREADY and WREADY of a new write
+     - ARREADY
+   * - two or more
+     - high
+     - high
+   * - one, a write (AWVALID and WVALID) seen waiting in the previous cycle
+       and no read
+     - high
+     - low
+   * - one, otherwise
+     - high only when a write and a read were both seen waiting and an
+       accepted read still waits to be queued
+     - high unless an accepted read waits to be queued
+   * - none
+     - low
+     - low
+
+While a write's address is held AWREADY is low and WREADY high, and while
+its data is held WREADY is low and AWREADY high. A response raised in the
+cycle may already count as free, and a read accepted in either of the two
+previous cycles may still wait to be queued, so the checker accepts either
+outcome in those cycles. It prints each kind of fault once. A write is
+accepted in the cycle its second half is taken and is queued ahead of a read
+accepted in the same cycle. Responses must come in the order of acceptance
+with OKAY and the far model's read data, and the far manager port must issue
+every accepted access once, in the same order, with its write data.
 
 Running
 -------
@@ -435,7 +483,8 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        cycles and stream traffic on half the channels
      - every access OKAY, read data from the far model, the far manager
        port issues exactly those accesses with the same write data and in
-       arrival order
+       the order of acceptance (a write when its second half is taken, ahead
+       of a read taken in the same cycle)
      - register tunnel
    * - ``tunnel_retrain``
      - a read held 300 cycles by the far model across a forced retrain of
@@ -809,6 +858,43 @@ random gaps (20%) and sinks assert TREADY 80% of the time.
        issues nothing. The read and the write end OKAY and are the only
        accesses issued on the far die
      - no combinational path through the AXI4-Lite subordinate port
+   * - ``tunnel_aw_first``
+     - A's manager in channel mode, far model answering at once. A write
+       address, then four reads from two cycles later, the fourth beyond
+       the four accesses, and the write's data 60 cycles after the last
+       read returned. Then two write addresses, a read and the two data
+       beats 40 and 80 cycles later
+     - the port rules. The reads are accepted before the write and the
+       write completes after them. The later read is accepted before the
+       first of the two writes, and the writes in order
+     - write address before its data
+   * - ``tunnel_w_first``
+     - as ``tunnel_aw_first`` with the write data first: data, a read and
+       the address 30 cycles after the read returned, then two data beats,
+       a read and the addresses 30 and 60 cycles later. Last, an address,
+       data and a read shown in one cycle with every access free
+     - the port rules and the order of acceptance as above. The last write
+       and read are accepted in the cycle they are shown, the write queued
+       first
+     - write data before its address
+   * - ``tunnel_four_writes``
+     - the far model holds the first write's response for 300 cycles while
+       A shows five writes, each with address and data together
+     - the port rules, four writes open at once, and the fifth accepted in
+       the cycle the first one's B is raised or the next
+     - four writes outstanding
+   * - ``tunnel_last_access``
+     - the far model holds one read for 150 cycles behind which A keeps
+       three or four reads open. Four cases: with none free, a write and a
+       read both waiting when the first access frees. With one free, a
+       write and a read shown together, a write shown alone, and a write
+       address without data followed by a read
+     - the port rules, and for the cases in turn: the read accepted when
+       the first access frees and the write when the next one does, the
+       read accepted in the cycle it is shown, the write in the cycle after
+       it is shown, and the read in the cycle it is shown while the write
+       waits for a free access
+     - the last free access
 
 The threshold of ``one_channel_rate`` comes from the payload arithmetic. One
 channel of full beats needs 8 x 59 / 56 = 8.4 of the 28 payload bytes that the

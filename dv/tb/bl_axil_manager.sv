@@ -346,4 +346,107 @@ module bl_axil_manager (
     end
   end
 
+  // channel mode: AW, W and AR each show their own list of items, an item from its cycle on
+  // and until its handshake, so the three valids are independent. BREADY and RREADY stay high.
+  typedef struct {
+    logic [31:0] value;
+    longint not_before;
+    longint shown;
+  } channel_item_t;
+
+  bit channel_active;
+  channel_item_t aw_items [$];
+  channel_item_t w_items [$];
+  channel_item_t ar_items [$];
+
+  // every item with the cycle it was first shown, in order
+  channel_item_t aw_shown [$];
+  channel_item_t w_shown [$];
+  channel_item_t ar_shown [$];
+
+  task automatic channel_start();
+    aw_items.delete();
+    w_items.delete();
+    ar_items.delete();
+    aw_shown.delete();
+    w_shown.delete();
+    ar_shown.delete();
+    @(posedge i_clk);
+    channel_active = 1'b1;
+  endtask
+
+  function automatic void push_aw(logic [31:0] address, longint not_before);
+    aw_items.push_back('{value: address, not_before: not_before, shown: -1});
+  endfunction
+
+  function automatic void push_w(logic [31:0] data, longint not_before);
+    w_items.push_back('{value: data, not_before: not_before, shown: -1});
+  endfunction
+
+  function automatic void push_ar(logic [31:0] address, longint not_before);
+    ar_items.push_back('{value: address, not_before: not_before, shown: -1});
+  endfunction
+
+  // a write with its address first, its data gap cycles later, and the reverse
+  function automatic void write_address_first(logic [31:0] address, logic [31:0] data, int gap);
+    push_aw(address, cycle + 1);
+    push_w(data, cycle + 1 + gap);
+  endfunction
+
+  function automatic void write_data_first(logic [31:0] address, logic [31:0] data, int gap);
+    push_w(data, cycle + 1);
+    push_aw(address, cycle + 1 + gap);
+  endfunction
+
+  function automatic int channel_pending();
+    return aw_items.size() + w_items.size() + ar_items.size();
+  endfunction
+
+  // whether the next item of a channel is shown in the coming cycle
+  function automatic bit channel_show(ref channel_item_t items [$], ref channel_item_t shown [$]);
+    if (items.size() == 0 || cycle + 1 < items[0].not_before) return 1'b0;
+    if (items[0].shown < 0) begin
+      items[0].shown = cycle + 1;
+      shown.push_back(items[0]);
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic longint shown_cycle(ref channel_item_t shown [$], input logic [31:0] value);
+    foreach (shown[i]) if (shown[i].value == value) return shown[i].shown;
+    return -1;
+  endfunction
+
+  always @(posedge i_clk) begin
+    if (channel_active) begin
+      if (!i_rst_n) begin
+        channel_active = 1'b0;
+        o_awvalid <= 1'b0;
+        o_wvalid <= 1'b0;
+        o_arvalid <= 1'b0;
+      end else begin
+        bit show_aw;
+        bit show_w;
+        bit show_ar;
+        if (o_awvalid && i_awready) void'(aw_items.pop_front());
+        if (o_wvalid && i_wready) void'(w_items.pop_front());
+        if (o_arvalid && i_arready) void'(ar_items.pop_front());
+        show_aw = channel_show(aw_items, aw_shown);
+        show_w = channel_show(w_items, w_shown);
+        show_ar = channel_show(ar_items, ar_shown);
+        o_awvalid <= show_aw;
+        o_awaddr <= show_aw ? aw_items[0].value : 32'h0;
+        o_awprot <= 3'b000;
+        o_wvalid <= show_w;
+        o_wdata <= show_w ? w_items[0].value : 32'h0;
+        o_wstrb <= 4'hF;
+        o_arvalid <= show_ar;
+        o_araddr <= show_ar ? ar_items[0].value : 32'h0;
+        o_arprot <= 3'b000;
+        o_bready <= 1'b1;
+        o_rready <= 1'b1;
+      end
+    end
+  end
+
 endmodule

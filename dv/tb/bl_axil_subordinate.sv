@@ -45,6 +45,11 @@ module bl_axil_subordinate (
       axil_hold_next_read[i_die] = 0;
       return delay;
     end
+    if (!read && axil_hold_next_write[i_die] > 0) begin
+      delay = axil_hold_next_write[i_die];
+      axil_hold_next_write[i_die] = 0;
+      return delay;
+    end
     return rng.range(0, axil_delay_max[i_die]);
   endfunction
 

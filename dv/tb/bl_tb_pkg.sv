@@ -72,6 +72,7 @@ package bl_tb_pkg;
   int axil_ready_percent[NUM_DIES] = '{100, 100};
   int axil_delay_max[NUM_DIES];
   int axil_hold_next_read[NUM_DIES];
+  int axil_hold_next_write[NUM_DIES];
 
   function automatic void error(string message);
     error_count++;

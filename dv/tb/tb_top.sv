@@ -1574,9 +1574,9 @@ module tb_top #(
                       taken, limit));
   endfunction
 
-  // a read taken after a write address, or in the same cycle, is queued behind that write
+  // a write is queued in the cycle its second half is taken, ahead of a read taken in that cycle
   function automatic bit queued_before(axil_access_t x, axil_access_t y);
-    return x.address_cycle < y.address_cycle || (x.address_cycle == y.address_cycle && x.write && !y.write);
+    return x.queued_cycle < y.queued_cycle || (x.queued_cycle == y.queued_cycle && x.write && !y.write);
   endfunction
 
   // the far manager port must issue exactly the accesses that completed OKAY here, in arrival order
@@ -3734,6 +3734,441 @@ module tb_top #(
     drain(20000);
   endtask
 
+  // acceptance rules of the subordinate port, followed from its own wires
+
+  localparam int PORT_ACCESSES = 4;
+  localparam int PORT_RULE_PRINTED = 10;
+
+  typedef struct {
+    bit write;
+    logic [31:0] address;
+    logic [31:0] data;
+    longint accepted;
+    longint done;
+  } port_access_t;
+
+  bit port_rules [2];
+  port_access_t port_log [2][$];
+  int port_open [2][$];
+  logic [31:0] port_addresses [2][$];
+  logic [31:0] port_data [2][$];
+  bit port_write_seen [2];
+  bit port_read_seen [2];
+  longint port_read_cycle [2];
+  int port_max_held [2];
+  int port_max_writes [2];
+  int port_rule_errors;
+  int port_rule_hidden;
+
+  function automatic void port_rules_reset(int die);
+    port_log[die].delete();
+    port_open[die].delete();
+    port_addresses[die].delete();
+    port_data[die].delete();
+    port_write_seen[die] = 1'b0;
+    port_read_seen[die] = 1'b0;
+    port_read_cycle[die] = -10;
+    port_max_held[die] = 0;
+    port_max_writes[die] = 0;
+  endfunction
+
+  function automatic int port_halves(int die);
+    return port_addresses[die].size() > port_data[die].size() ? port_addresses[die].size() : port_data[die].size();
+  endfunction
+
+  // AWREADY, WREADY and ARREADY for a number of free accesses, with or without a read waiting to be queued
+  function automatic logic [2:0] port_expected(int die, int free, bit read_queue);
+    bit address_held = port_addresses[die].size() > 0;
+    bit data_held = port_data[die].size() > 0;
+    bit write_new;
+    bit aw;
+    bit w;
+    bit ar;
+
+    if (free >= 2) write_new = 1'b1;
+    else if (free == 1) write_new = port_write_seen[die] && (!port_read_seen[die] || read_queue);
+    else write_new = 1'b0;
+    aw = address_held ? 1'b0 : data_held ? 1'b1 : write_new;
+    w = data_held ? 1'b0 : address_held ? 1'b1 : write_new;
+    if (read_queue) ar = 1'b0;
+    else if (free >= 2) ar = 1'b1;
+    else if (free == 1) ar = !(port_write_seen[die] && !port_read_seen[die]);
+    else ar = 1'b0;
+    return {aw, w, ar};
+  endfunction
+
+  // each kind of fault is printed once, at its first cycle
+  bit port_rule_kinds [string];
+
+  function automatic void port_rule_error(string kind, string message);
+    if (!port_rule_kinds.exists(kind) && port_rule_errors < PORT_RULE_PRINTED) begin
+      port_rule_kinds[kind] = 1'b1;
+      port_rule_errors++;
+      error(message);
+    end else begin
+      port_rule_hidden++;
+    end
+  endfunction
+
+  function automatic void port_accept(int die, bit write, logic [31:0] address, logic [31:0] data);
+    port_open[die].push_back(port_log[die].size());
+    port_log[die].push_back('{write: write, address: address, data: data, accepted: cycle, done: -1});
+  endfunction
+
+  function automatic string port_name(int die, int index);
+    port_access_t access = port_log[die][index];
+    return $sformatf("die %s %s 0x%08h", die_name(die), access.write ? string'("write to") : string'("read of"),
+                     access.address);
+  endfunction
+
+  // the oldest open access ends with this response, or the second oldest when B and R come together
+  function automatic void port_complete(int die, bit write, logic [1:0] response, logic [31:0] data, bit pair);
+    int index = -1;
+    int entry;
+
+    if (port_open[die].size() > 0 && port_log[die][port_open[die][0]].write == write) index = 0;
+    else if (pair && port_open[die].size() > 1 && port_log[die][port_open[die][1]].write == write) index = 1;
+    if (index < 0) begin
+      error($sformatf("seed %0d die %s: %s response at cycle %0d, expected %s", seed, die_name(die),
+                      write ? string'("B") : string'("R"), cycle,
+                      port_open[die].size() == 0 ? string'("no response") :
+                      $sformatf("the response of the oldest access, the %s", port_name(die, port_open[die][0]))));
+      return;
+    end
+
+    entry = port_open[die][index];
+    port_log[die][entry].done = cycle;
+    port_open[die].delete(index);
+    if (response != 2'b00)
+      error($sformatf("seed %0d %s: response %b at cycle %0d, expected OKAY", seed, port_name(die, entry), response,
+                      cycle));
+    else if (!write && data !== axil_read_value(port_log[die][entry].address))
+      error($sformatf("seed %0d %s: data 0x%08h at cycle %0d, expected 0x%08h", seed, port_name(die, entry), data,
+                      cycle, axil_read_value(port_log[die][entry].address)));
+  endfunction
+
+  function automatic void port_rules_step(int die);
+    int held = port_open[die].size() + port_halves(die);
+    bit b_done = s_bvalid[die] && s_bready[die];
+    bit r_done = s_rvalid[die] && s_rready[die];
+    int raised = int'(b_done) + int'(r_done);
+    bit read_recent = cycle - port_read_cycle[die] <= 2;
+    logic [2:0] seen = {s_awready[die], s_wready[die], s_arready[die]};
+    logic [7:0] allowed = '0;
+    string expected = "";
+    string state;
+    int writes = 0;
+
+    // a response raised in this cycle may already count as free, and a read accepted in the last
+    // two cycles may still wait to be queued
+    for (int extra = 0; extra <= raised; extra += (raised > 0 ? raised : 1))
+      for (int queue = 0; queue <= int'(read_recent); queue++)
+        allowed[port_expected(die, PORT_ACCESSES - held + extra, queue[0])] = 1'b1;
+    if ($isunknown(seen) || !allowed[seen]) begin
+      for (int v = 0; v < 8; v++)
+        if (allowed[v]) expected = {expected, expected == "" ? "" : " or ", $sformatf("%03b", 3'(v))};
+      state = $sformatf("%0d free", PORT_ACCESSES - held);
+      if (raised > 0) state = {state, ", a response raised"};
+      if (port_addresses[die].size() > 0) state = {state, ", write address held"};
+      if (port_data[die].size() > 0) state = {state, ", write data held"};
+      if (port_write_seen[die]) state = {state, ", write seen waiting"};
+      if (port_read_seen[die]) state = {state, ", read seen waiting"};
+      if (read_recent) state = {state, ", read accepted in the last two cycles"};
+      port_rule_error($sformatf("%s %s %03b", state, expected, seen),
+                      $sformatf("seed %0d die %s, %s: expected AWREADY WREADY ARREADY %s, seen %03b", seed,
+                                die_name(die), state, expected, seen));
+    end
+
+    // responses, oldest access first
+    if (b_done) port_complete(die, 1'b1, s_bresp[die], 32'h0, r_done);
+    if (r_done) port_complete(die, 1'b0, s_rresp[die], s_rdata[die], b_done);
+
+    // acceptance, a write in the cycle its second half is taken and ahead of a read of the same cycle
+    if (s_awvalid[die] && s_awready[die]) port_addresses[die].push_back(s_awaddr[die]);
+    if (s_wvalid[die] && s_wready[die]) port_data[die].push_back(s_wdata[die]);
+    while (port_addresses[die].size() > 0 && port_data[die].size() > 0)
+      port_accept(die, 1'b1, port_addresses[die].pop_front(), port_data[die].pop_front());
+    if (s_arvalid[die] && s_arready[die]) begin
+      port_accept(die, 1'b0, s_araddr[die], 32'h0);
+      port_read_cycle[die] = cycle;
+    end
+
+    held = port_open[die].size() + port_halves(die);
+    if (held > PORT_ACCESSES)
+      error($sformatf("seed %0d die %s: %0d accesses held after cycle %0d, expected at most %0d", seed, die_name(die),
+                      held, cycle, PORT_ACCESSES));
+    if (held > port_max_held[die]) port_max_held[die] = held;
+    foreach (port_open[die][i]) if (port_log[die][port_open[die][i]].write) writes++;
+    if (writes > port_max_writes[die]) port_max_writes[die] = writes;
+
+    port_write_seen[die] = s_awvalid[die] && s_wvalid[die] && !s_awready[die] && !s_wready[die];
+    port_read_seen[die] = s_arvalid[die] && !s_arready[die];
+  endfunction
+
+  always @(posedge clk) begin
+    for (int d = 0; d < 2; d++) if (port_rules[d] && rst_n[d]) port_rules_step(d);
+  end
+
+  function automatic int port_find(int die, logic [31:0] address);
+    foreach (port_log[die][i]) if (port_log[die][i].address == address) return i;
+    return -1;
+  endfunction
+
+  function automatic longint port_shown(int die, bit write, logic [31:0] value);
+    if (die == DIE_A) return write ? g_die[0].u_axil_manager.shown_cycle(g_die[0].u_axil_manager.aw_shown, value) :
+                                     g_die[0].u_axil_manager.shown_cycle(g_die[0].u_axil_manager.ar_shown, value);
+    return write ? g_die[1].u_axil_manager.shown_cycle(g_die[1].u_axil_manager.aw_shown, value) :
+                   g_die[1].u_axil_manager.shown_cycle(g_die[1].u_axil_manager.ar_shown, value);
+  endfunction
+
+  function automatic void port_aw(int die, logic [31:0] address, int delay);
+    if (die == DIE_A) g_die[0].u_axil_manager.push_aw(address, cycle + 1 + delay);
+    else g_die[1].u_axil_manager.push_aw(address, cycle + 1 + delay);
+  endfunction
+
+  function automatic void port_w(int die, logic [31:0] data, int delay);
+    if (die == DIE_A) g_die[0].u_axil_manager.push_w(data, cycle + 1 + delay);
+    else g_die[1].u_axil_manager.push_w(data, cycle + 1 + delay);
+  endfunction
+
+  function automatic void port_ar(int die, logic [31:0] address, int delay);
+    if (die == DIE_A) g_die[0].u_axil_manager.push_ar(address, cycle + 1 + delay);
+    else g_die[1].u_axil_manager.push_ar(address, cycle + 1 + delay);
+  endfunction
+
+  function automatic int port_pending(int die);
+    if (die == DIE_A) return g_die[0].u_axil_manager.channel_pending();
+    return g_die[1].u_axil_manager.channel_pending();
+  endfunction
+
+  task automatic port_start(input int die);
+    axil_served[1 - die].delete();
+    axil_delay_max[1 - die] = 0;
+    port_rules_reset(die);
+    if (die == DIE_A) g_die[0].u_axil_manager.channel_start();
+    else g_die[1].u_axil_manager.channel_start();
+    port_rules[die] = 1'b1;
+  endtask
+
+  task automatic port_wait_accepted(input int die, input int count, input int limit);
+    int waited = 0;
+    while (port_log[die].size() < count && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (port_log[die].size() < count)
+      error($sformatf("die %s: %0d of %0d accesses accepted within %0d cycles", die_name(die), port_log[die].size(),
+                      count, limit));
+  endtask
+
+  task automatic port_wait_done(input int die, input int limit);
+    int waited = 0;
+    while ((port_pending(die) > 0 || port_open[die].size() > 0 || port_halves(die) > 0) && waited < limit) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (waited >= limit)
+      error($sformatf("die %s: %0d valids never taken, %0d accesses never completed, %0d halves held after %0d cycles",
+                      die_name(die), port_pending(die), port_open[die].size(), port_halves(die), limit));
+  endtask
+
+  // the far manager port issues the accepted accesses once each, in the order of acceptance
+  task automatic port_finish(input int die);
+    axil_access_t far [$];
+    repeat (100) @(posedge clk);
+    port_rules[die] = 1'b0;
+    far = axil_served[1 - die];
+    for (int i = 0; i < far.size() || i < port_log[die].size(); i++) begin
+      if (i >= far.size()) begin
+        error($sformatf("seed %0d %s, accepted at cycle %0d, never issued on die %s", seed, port_name(die, i),
+                        port_log[die][i].accepted, die_name(1 - die)));
+      end else if (i >= port_log[die].size()) begin
+        error($sformatf("seed %0d die %s issued a %s of 0x%08h that die %s never accepted", seed, die_name(1 - die),
+                        far[i].write ? string'("write") : string'("read"), far[i].address, die_name(die)));
+      end else if (far[i].write != port_log[die][i].write || far[i].address != port_log[die][i].address ||
+                   (far[i].write && far[i].data !== port_log[die][i].data)) begin
+        error($sformatf("seed %0d die %s issued a %s of 0x%08h data 0x%08h as access %0d, expected the %s, data 0x%08h",
+                        seed, die_name(1 - die), far[i].write ? string'("write") : string'("read"), far[i].address,
+                        far[i].data, i, port_name(die, i), port_log[die][i].data));
+      end
+    end
+    $display("die %s: %0d accesses, at most %0d held and %0d writes open at once", die_name(die), port_log[die].size(),
+             port_max_held[die], port_max_writes[die]);
+    if (port_rule_hidden > 0) $display("%0d further cycles with a readiness fault, not printed", port_rule_hidden);
+  endtask
+
+  // acceptance order and timing of named accesses
+  function automatic void port_expect_before(int die, logic [31:0] first, logic [31:0] second, string why);
+    int i = port_find(die, first);
+    int k = port_find(die, second);
+    if (i < 0 || k < 0) error($sformatf("seed %0d die %s: access 0x%08h or 0x%08h never accepted", seed, die_name(die),
+                                        first, second));
+    else if (i > k)
+      error($sformatf("seed %0d %s accepted at cycle %0d before the %s at cycle %0d, expected after it (%s)", seed,
+                      port_name(die, k), port_log[die][k].accepted, port_name(die, i), port_log[die][i].accepted, why));
+  endfunction
+
+  function automatic void port_expect_accepted(int die, logic [31:0] address, longint low, longint high, string why);
+    int i = port_find(die, address);
+    if (i < 0) error($sformatf("seed %0d die %s: access 0x%08h never accepted", seed, die_name(die), address));
+    else if (port_log[die][i].accepted < low || port_log[die][i].accepted > high)
+      error($sformatf("seed %0d %s accepted at cycle %0d, expected %s (%s)", seed, port_name(die, i),
+                      port_log[die][i].accepted, low == high ? $sformatf("at cycle %0d", low) :
+                      $sformatf("at cycles %0d to %0d", low, high), why));
+  endfunction
+
+  function automatic longint port_done(int die, logic [31:0] address);
+    int i = port_find(die, address);
+    return i < 0 ? -1 : port_log[die][i].done;
+  endfunction
+
+  // a write address taken alone, reads after it, and its data once those reads have returned
+  task automatic test_tunnel_aw_first();
+    logic [31:0] base = 32'h000D_0000;
+    port_start(DIE_A);
+
+    // one address, then four reads, the last beyond the four accesses
+    port_aw(DIE_A, base, 0);
+    for (int k = 0; k < 4; k++) port_ar(DIE_A, base + 32'h100 + 32'(4 * k), 2);
+    port_wait_accepted(DIE_A, 4, 400);
+    while (port_done(DIE_A, base + 32'h10C) < 0 && cycle < 2000 + port_log[DIE_A][0].accepted) @(posedge clk);
+    repeat (60) @(posedge clk);
+    port_w(DIE_A, 32'hCAFE_0D00, 0);
+    port_wait_done(DIE_A, 2000);
+    for (int k = 0; k < 4; k++)
+      port_expect_before(DIE_A, base + 32'h100 + 32'(4 * k), base, "the write is accepted with its data");
+    if (port_done(DIE_A, base) >= 0 && port_done(DIE_A, base) <= port_done(DIE_A, base + 32'h10C))
+      error($sformatf("seed %0d die A write to 0x%08h completed at cycle %0d, expected after the last read at cycle %0d",
+                      seed, base, port_done(DIE_A, base), port_done(DIE_A, base + 32'h10C)));
+
+    // two addresses back to back, a read after them, then the data of each
+    port_aw(DIE_A, base + 32'h200, 0);
+    port_aw(DIE_A, base + 32'h204, 0);
+    port_ar(DIE_A, base + 32'h300, 3);
+    port_w(DIE_A, 32'hCAFE_0D01, 40);
+    port_w(DIE_A, 32'hCAFE_0D02, 80);
+    port_wait_done(DIE_A, 2000);
+    port_expect_before(DIE_A, base + 32'h300, base + 32'h200, "a read never waits on W");
+    port_expect_before(DIE_A, base + 32'h200, base + 32'h204, "writes in order");
+    port_finish(DIE_A);
+    drain(2000);
+  endtask
+
+  // write data taken before its address
+  task automatic test_tunnel_w_first();
+    logic [31:0] base = 32'h000E_0000;
+    longint shown;
+    port_start(DIE_A);
+
+    // data, a read, then the address once the read has returned
+    port_w(DIE_A, 32'hCAFE_0E00, 0);
+    port_ar(DIE_A, base + 32'h100, 2);
+    port_wait_accepted(DIE_A, 1, 400);
+    while (port_done(DIE_A, base + 32'h100) < 0 && cycle < 2000 + port_log[DIE_A][0].accepted) @(posedge clk);
+    repeat (30) @(posedge clk);
+    port_aw(DIE_A, base, 0);
+    port_wait_done(DIE_A, 2000);
+    port_expect_before(DIE_A, base + 32'h100, base, "the write is accepted with its address");
+
+    // two data beats back to back, a read, then each address
+    port_w(DIE_A, 32'hCAFE_0E01, 0);
+    port_w(DIE_A, 32'hCAFE_0E02, 0);
+    port_ar(DIE_A, base + 32'h104, 5);
+    port_aw(DIE_A, base + 32'h200, 30);
+    port_aw(DIE_A, base + 32'h204, 60);
+    port_wait_done(DIE_A, 2000);
+    port_expect_before(DIE_A, base + 32'h104, base + 32'h200, "a read never waits on AW");
+    port_expect_before(DIE_A, base + 32'h200, base + 32'h204, "writes in order");
+
+    // address, data and a read in one cycle with every access free
+    port_aw(DIE_A, base + 32'h208, 2);
+    port_w(DIE_A, 32'hCAFE_0E03, 2);
+    port_ar(DIE_A, base + 32'h108, 2);
+    port_wait_done(DIE_A, 2000);
+    shown = port_shown(DIE_A, 1'b0, base + 32'h108);
+    port_expect_accepted(DIE_A, base + 32'h208, shown, shown, "every access free");
+    port_expect_accepted(DIE_A, base + 32'h108, shown, shown, "every access free");
+    port_expect_before(DIE_A, base + 32'h208, base + 32'h108, "a write is queued before a read of the same cycle");
+    port_finish(DIE_A);
+    drain(2000);
+  endtask
+
+  // four writes open at once while the far die holds the first, the fifth waits for its B
+  task automatic test_tunnel_four_writes();
+    logic [31:0] base = 32'h000F_0000;
+    port_start(DIE_A);
+    axil_hold_next_write[DIE_B] = 300;
+    for (int k = 0; k < 5; k++) begin
+      port_aw(DIE_A, base + 32'(4 * k), 0);
+      port_w(DIE_A, 32'hCAFE_0F00 + 32'(k), 0);
+    end
+    port_wait_done(DIE_A, 3000);
+    if (port_max_writes[DIE_A] != PORT_ACCESSES)
+      error($sformatf("seed %0d die A: at most %0d writes open at once, expected %0d", seed, port_max_writes[DIE_A],
+                      PORT_ACCESSES));
+    if (port_done(DIE_A, base) >= 0)
+      port_expect_accepted(DIE_A, base + 32'h10, port_done(DIE_A, base), port_done(DIE_A, base) + 1,
+                           "the fifth write takes the access freed by the first");
+    port_finish(DIE_A);
+    drain(2000);
+  endtask
+
+  // reads queued behind one that the far die holds for 150 cycles, which leaves one access free or none
+  task automatic last_access_hold(input logic [31:0] base, input int reads);
+    axil_hold_next_read[DIE_B] = 150;
+    for (int k = 0; k < reads; k++) port_ar(DIE_A, base + 32'(4 * k), 0);
+    port_wait_accepted(DIE_A, port_log[DIE_A].size() + reads, 400);
+    repeat (10) @(posedge clk);
+  endtask
+
+  task automatic test_tunnel_last_access();
+    logic [31:0] base = 32'h0010_0000;
+    longint shown;
+    port_start(DIE_A);
+
+    // both seen waiting when the first access frees: the read first, the write at the next one
+    last_access_hold(base + 32'h000, 4);
+    port_aw(DIE_A, base + 32'h080, 0);
+    port_w(DIE_A, 32'hCAFE_1000, 0);
+    port_ar(DIE_A, base + 32'h0C0, 0);
+    port_wait_done(DIE_A, 2000);
+    port_expect_before(DIE_A, base + 32'h0C0, base + 32'h080, "the read goes first when both were seen waiting");
+    port_expect_accepted(DIE_A, base + 32'h0C0, port_done(DIE_A, base), port_done(DIE_A, base) + 1,
+                         "the read takes the access freed by the first held read");
+    port_expect_accepted(DIE_A, base + 32'h080, port_done(DIE_A, base + 32'h004), port_done(DIE_A, base + 32'h004) + 1,
+                         "the write takes the access freed next");
+
+    // neither seen waiting: address, data and a read shown together, the read takes the last access
+    last_access_hold(base + 32'h100, 3);
+    port_aw(DIE_A, base + 32'h180, 1);
+    port_w(DIE_A, 32'hCAFE_1001, 1);
+    port_ar(DIE_A, base + 32'h1C0, 1);
+    port_wait_done(DIE_A, 2000);
+    shown = port_shown(DIE_A, 1'b0, base + 32'h1C0);
+    port_expect_accepted(DIE_A, base + 32'h1C0, shown, shown, "the last access is offered to a read");
+    port_expect_before(DIE_A, base + 32'h1C0, base + 32'h180, "the write waits for a free access");
+
+    // a write alone takes the last access in the cycle after it was first seen waiting
+    last_access_hold(base + 32'h200, 3);
+    port_aw(DIE_A, base + 32'h280, 1);
+    port_w(DIE_A, 32'hCAFE_1002, 1);
+    port_wait_done(DIE_A, 2000);
+    shown = port_shown(DIE_A, 1'b1, base + 32'h280);
+    port_expect_accepted(DIE_A, base + 32'h280, shown + 1, shown + 1, "a write seen waiting takes the last access");
+
+    // an address without data does not hold back a read
+    last_access_hold(base + 32'h300, 3);
+    port_aw(DIE_A, base + 32'h380, 0);
+    port_ar(DIE_A, base + 32'h3C0, 4);
+    port_w(DIE_A, 32'hCAFE_1003, 20);
+    port_wait_done(DIE_A, 2000);
+    shown = port_shown(DIE_A, 1'b0, base + 32'h3C0);
+    port_expect_accepted(DIE_A, base + 32'h3C0, shown, shown, "a read never waits on W");
+    port_expect_before(DIE_A, base + 32'h3C0, base + 32'h380, "the write waits for a free access");
+    port_finish(DIE_A);
+    drain(2000);
+  endtask
+
   // a restarted side meets an INIT of its peer's previous epoch
 
   localparam logic [2:0] STATE_INIT = 3'd2;
@@ -3964,6 +4399,10 @@ module tb_top #(
       "tunnel_withdraw": test_tunnel_withdraw();
       "tunnel_train_drop": test_tunnel_train_drop();
       "tunnel_ready_comb": test_tunnel_ready_comb();
+      "tunnel_aw_first": test_tunnel_aw_first();
+      "tunnel_w_first": test_tunnel_w_first();
+      "tunnel_four_writes": test_tunnel_four_writes();
+      "tunnel_last_access": test_tunnel_last_access();
       "init_stale_credit": test_init_stale_credit();
       default: error($sformatf("unknown test %s", test_name));
     endcase
