@@ -543,6 +543,9 @@ half of a held write.
 Accesses are queued, sent and completed in the order of acceptance, so a
 read accepted between the two halves of a write goes ahead of that write. A
 read and a write accepted in the same cycle are queued with the write first.
+An accepted access is queued in the cycle after its acceptance, and one
+cycle later for every cycle in which a response completes an access or an
+older access is queued. Until then its ready outputs stay low.
 
 Every access carries an 8-bit tag, taken from a counter that advances by one
 for every queued access and is reset only by ``i_rst_n``. A response segment

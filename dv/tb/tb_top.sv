@@ -3821,6 +3821,7 @@ module tb_top #(
   bit port_write_seen [2];
   bit port_read_seen [2];
   longint port_read_cycle [2];
+  longint port_write_cycle [2];
   int port_max_held [2];
   int port_max_writes [2];
   int port_rule_errors;
@@ -3834,6 +3835,7 @@ module tb_top #(
     port_write_seen[die] = 1'b0;
     port_read_seen[die] = 1'b0;
     port_read_cycle[die] = -10;
+    port_write_cycle[die] = -10;
     port_max_held[die] = 0;
     port_max_writes[die] = 0;
   endfunction
@@ -3919,17 +3921,23 @@ module tb_top #(
     bit r_done = s_rvalid[die] && s_rready[die];
     int raised = int'(b_done) + int'(r_done);
     bit read_recent = cycle - port_read_cycle[die] <= 2;
+    bit write_recent = cycle - port_write_cycle[die] <= 3;
     logic [2:0] seen = {s_awready[die], s_wready[die], s_arready[die]};
     logic [7:0] allowed = '0;
     string expected = "";
     string state;
     int writes = 0;
 
-    // a response raised in this cycle may already count as free, and a read accepted in the last
-    // two cycles may still wait to be queued
+    // a response raised in this cycle may already count as free, a read accepted in the last two
+    // cycles may still wait to be queued, and a write accepted in the last three cycles may wait
+    // behind it with both halves held
     for (int extra = 0; extra <= raised; extra += (raised > 0 ? raised : 1))
       for (int queue = 0; queue <= int'(read_recent); queue++)
-        allowed[port_expected(die, PORT_ACCESSES - held + extra, queue[0])] = 1'b1;
+        for (int write_queue = 0; write_queue <= int'(write_recent); write_queue++) begin
+          logic [2:0] value = port_expected(die, PORT_ACCESSES - held + extra, queue[0]);
+          if (write_queue != 0) value[2:1] = 2'b00;
+          allowed[value] = 1'b1;
+        end
     if ($isunknown(seen) || !allowed[seen]) begin
       for (int v = 0; v < 8; v++)
         if (allowed[v]) expected = {expected, expected == "" ? "" : " or ", $sformatf("%03b", 3'(v))};
@@ -3940,6 +3948,7 @@ module tb_top #(
       if (port_write_seen[die]) state = {state, ", write seen waiting"};
       if (port_read_seen[die]) state = {state, ", read seen waiting"};
       if (read_recent) state = {state, ", read accepted in the last two cycles"};
+      if (write_recent) state = {state, ", write accepted in the last three cycles"};
       port_rule_error($sformatf("%s %s %03b", state, expected, seen),
                       $sformatf("seed %0d die %s, %s: expected AWREADY WREADY ARREADY %s, seen %03b", seed,
                                 die_name(die), state, expected, seen));
@@ -3952,8 +3961,10 @@ module tb_top #(
     // acceptance, a write in the cycle its second half is taken and ahead of a read of the same cycle
     if (s_awvalid[die] && s_awready[die]) port_addresses[die].push_back(s_awaddr[die]);
     if (s_wvalid[die] && s_wready[die]) port_data[die].push_back(s_wdata[die]);
-    while (port_addresses[die].size() > 0 && port_data[die].size() > 0)
+    while (port_addresses[die].size() > 0 && port_data[die].size() > 0) begin
       port_accept(die, 1'b1, port_addresses[die].pop_front(), port_data[die].pop_front());
+      port_write_cycle[die] = cycle;
+    end
     if (s_arvalid[die] && s_arready[die]) begin
       port_accept(die, 1'b0, s_araddr[die], 32'h0);
       port_read_cycle[die] = cycle;
