@@ -355,12 +355,14 @@ not built, so the rows on its structures describe the design as it stands.
        AXI4-Lite allows. The subordinate queued the write on its address and
        held the read behind it, so neither completed.
      - medium
-     - AWREADY and WREADY are raised together, only while AWVALID and WVALID
-       are both high, and ARREADY does not depend on the write channels, so
-       a write takes its queue entry only with its data.
+     - AW and W are taken on their own handshakes, and a write is queued
+       only once both halves are held. The last free access goes to a write
+       only when AW and W were both left waiting in the previous cycle, so a
+       write address alone never takes it from a read. The ready outputs
+       come from registers only.
      - ``make top`` tests ``tunnel_hold_w_one`` and ``tunnel_hold_w_four`` (W
        held until the read's R handshake, with one and with four write
-       addresses).
+       addresses), ``tunnel_aw_first`` and ``tunnel_last_access``.
    * - 22
      - In the half-flit ring of the plan, a segment header at payload offset
        26 or 27 listed only in half 0 sends its bytes past offset 27 in beat
