@@ -65,23 +65,21 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        (``dv/tests/cases/mutants.tsv``).
    * - A backlogged egress port beside 15 busy ports takes under 7 beats
        in 8 cycles, the RX buffer's target. Tests ``egress_share_15`` and
-       ``egress_share_13`` fail at 0.46 and 0.47 beats per cycle
-       (``make top``), and the unit testbench of ``make unit-rxbuf``
-       measures 0.54 to 0.86 over every port (seeds 101 to 112, each run
-       with ``+rate_shared_only +rate_port=N`` for every port)
-     - Ready ports now share the fetch and the lanes in rotating order, so
-       the figure no longer falls with the channel number, but each segment
-       boundary of the backlogged port still costs cycles in bank and lane
-       contention with the other ports. Reaching the target needs a
-       structural change, such as fetching the next segment earlier or
-       keeping the lane across segments, which failed timing at the link
-       and metadata read address when it was tried. Both tests and the unit
-       seeds are listed as expected failures with their messages.
+       ``egress_share_13`` fail at 0.70 beats per cycle (``make top``), and
+       the unit testbench of ``make unit-rxbuf`` measures 0.631 to 0.896
+       over every port (seeds 101 to 112, every port in turn)
+     - A streaming port keeps its lane across a segment end, so the
+       boundary costs it no new binding, but its first beat still needs a
+       bank read from the load bus or a prime, its fetch competes with the
+       other ports' fetches, and it gives its lane up when the turn is short
+       of one. Every port stays above 0.63 beats per cycle, which the unit
+       testbench and ``egress_share_every_port`` check. Both tests and the
+       unit seeds are listed as expected failures with their messages.
    * - The longest wait of a ready egress port with a stored segment is a
        tested figure
-     - The interface states 128 cycles, and the unit testbench measures 38
-       to 78 cycles after every port is released at once (``egress_wait_all``
-       passes at the top level). The turn port takes a free lane only when
+     - The interface states 128 cycles, and the unit testbench measures 56
+       to 106 cycles over seeds 1 to 30 after every port is released at once
+       (``egress_wait_all`` passes at 86 cycles at the top level). The turn port takes a free lane only when
        its first bank fits, so the bound does not hold by construction.
    * - The latency target holds with little margin
      - The top-level tests measure 77 to 78 cycles against 80 on their

@@ -148,19 +148,25 @@ per beat.
 A port fetches its next segment with one metadata read and, when the list
 holds more than one segment, one link read of the list head. One port per
 cycle is served. The port at the turn (see Turn) goes first. Then a port whose
-last beat is granted or landing goes before a port with no segment, so a
-streaming port does not wait behind idle ones. Within each of these two groups
-the order is round robin from the last port served. A port fetches in the
-cycle its last beat is granted, or in the cycle that beat lands, or as soon as it has no
-segment, and the fetched segment loads in the cycle the beat lands. If the
-beat does not land, the fetch is discarded and repeated. In the cycle of the
-load, the first beat of the new segment is requested from the load bus rather
-than from the port's registers, so a port that takes every beat streams across
-segments at one beat per cycle. That request is speculative like any other
-(see below) and is discarded if the last beat of the old segment does not
-land. The grant enters the fetch arbiter in the same cycle, so the allocator,
-the fetch arbiter and the metadata read address form one path, and the
-metadata read data, the load bus and the allocator form another.
+last beat is granted or landing, or which holds a kept lane (see Lanes), goes
+before a port with no segment, so a streaming port does not wait behind idle
+ones. Within each of these two groups the order is round robin from the last
+port served. A port fetches in the cycle its last beat is granted on a bound
+lane, or in the cycle that beat lands, or as soon as it has no segment, and
+the fetched segment loads in the cycle the beat lands. If the beat does not
+land, the fetch is discarded and repeated. In the cycle of the load, the first
+beat of the new segment is requested from the load bus rather than from the
+port's registers, so a port that takes every beat streams across segments at
+one beat per cycle. That request is speculative like any other (see below)
+and is discarded if the last beat of the old segment does not land.
+
+Only the grants of bound lanes enter the fetch arbiter, so the search over the
+bound lanes, the fetch arbiter and the metadata read address form one path,
+and the new bindings are not in it. A last beat granted by a new binding
+fetches when it lands, one cycle later. The metadata read data, the load bus
+and the allocator form another path. The bank read addresses and the segment
+ends are taken from the granted requests rather than from the lanes, so the
+choice of a lane is not in their path either.
 
 Lanes
 ~~~~~
@@ -168,7 +174,8 @@ Lanes
 A beat is bytes ``d mod 8`` to 7 of its first word followed by bytes 0 to
 ``d mod 8 - 1`` of its second word, so a beat whose shift is not zero and
 whose bytes cross the word boundary needs two words. A lane is bound to a
-port for the rest of a segment. It keeps the second word of each beat, which
+port for the rest of a segment, and across its end when the port has another
+segment to read (see Kept lanes). It keeps the second word of each beat, which
 is the first word of the next beat, so a continuing beat reads one bank: its
 second word, or its only word when the shift is zero. Reading both words for
 every beat would cap the seven banks at three two-word beats per cycle, below
@@ -193,11 +200,11 @@ collide only while they are at the same word, and the winner moves on. The
 allocator keeps one copy of this search per starting lane and selects one with
 the rotation flop, so the rotation adds no logic in front of the search.
 A lane whose port does not request in a cycle is released, which covers a
-drop, a stall and the gap between segments. A lane is also released after it
-is granted the last beat of its segment.
+drop and a stall. A lane is also released after it is granted the last beat
+of its segment, unless it is kept.
 
 After the bound lanes, two new bindings are made per cycle, each on the lowest
-free lane. The first goes to the port at the turn when it waits and fits, or
+free lane or on the kept lane of a loading port. The first goes to the port at the turn when it waits and fits, or
 else to a port whose next segment loads in this cycle, because it has just
 given up its lane, or else to the next waiting port in a priority order that
 rotates every cycle. It is a direct beat if the port's banks are free or a
@@ -206,6 +213,23 @@ turn displaced, or else to the last waiting port in the rotating order, and is
 always a prime, so only the first binding uses the first-word path. A rotation
 from the last port bound instead lets later segments pass one that arrived
 first, which lengthens the worst latency.
+
+Kept lanes
+~~~~~~~~~~
+
+A lane granted the last beat of a segment stays bound to its port when the
+port has another segment listed or fetched, has no close beat waiting and has
+not dropped a beat. The port then needs no new binding at the segment end,
+which beside 15 busy ports cost about three cycles per segment. A kept lane
+stays bound while its port requests, loads or keeps, and it takes the slot and
+shift of the segment its port loads.
+
+The first beat of the new segment is served in one of three ways. In the cycle
+of the load, the port takes part in the new bindings as a loading port, and
+either binding goes to its kept lane, as a direct beat or a prime. Failing
+that, the kept lane requests in the next cycle with the bound lanes and reads
+the first word alone, as the beat itself when the shift is zero and as a
+prime otherwise. A prime of a kept lane is not a grant of the port.
 
 Turn
 ~~~~
@@ -217,6 +241,15 @@ first new binding, so a port that is ready and has a segment stored cannot be
 passed over for good by ports that keep streaming. The unit testbench checks
 that such a port gets a beat within 128 cycles (see Verification).
 
+While the port at the turn waits for a lane, one free lane is left for it, so
+another port takes a new lane only when two are free (three for the second
+binding). A loading port on its kept lane is not held back by this. When the
+turn has found no free lane for two cycles, a lane that ends a segment is not
+kept, and once no lane streams the kept lanes are given up. The two cycles
+matter, because beside 15 busy ports the turn is short of a lane at about a
+third of the segment ends of a streaming port, and a port that loses its lane
+waits many cycles for another.
+
 The lane merges its first and second word byte by byte (bytes at or above the
 shift from the first word, the rest from the second) and rotates the result
 right by the shift in three stages. The bank, merge and stage selects are
@@ -227,10 +260,11 @@ word is a 64-bit register clock gated by the lane's grant.
 Granted beats end at most two segments per cycle, and fewer when the release
 queue (see Credits) may not have room. A port alone takes a beat in every
 cycle. Beside 15 busy ports with random egress stalls, a backlogged port
-loses cycles at its segment boundaries, because its fetch, its next binding
-and the banks of its first beat each compete with theirs. The unit testbench
-measures 0.54 to 0.86 beats per cycle for it, with no trend over the port
-number.
+still loses cycles at its segment boundaries, because its fetch and the banks
+of its first beat compete with theirs and because it gives its lane up when
+the turn is short of one. ``make unit-rxbuf`` measures 0.631 to 0.896 beats
+per cycle for it over every port on seeds 101 to 112, with no trend over the
+port number.
 
 Output register
 ~~~~~~~~~~~~~~~
@@ -311,8 +345,10 @@ The unit checks that no slot is allocated twice or released when not in use,
 that the free count plus the ready slot plus the slots in use equals
 ``RX_SLOTS``, that the release queue never overflows, that no bank row is
 read and written in one cycle, that two lanes never get one bank, that no
-more segment ends are granted than the queue has room for, that an egress beat is
-stable while TREADY is low, and that pieces arrive in order with an offset
+more segment ends are granted than the queue has room for, that a lane is kept
+only while it is bound, that a loading port with a kept lane is bound on that
+lane, that no port but the turn takes the last free lane while the turn waits,
+that an egress beat is stable while TREADY is low, and that pieces arrive in order with an offset
 inside the payload.
 
 Verification
@@ -343,7 +379,8 @@ piece mask and all idle inputs are random. Each seed runs these phases:
      - every other port drains while the stalled port holds data
    * - a backlogged port with a sink that is always ready, alone and beside
        15 busy ports
-     - at least 7 beats in 8 cycles
+     - at least 7 beats in 8 cycles, and beside busy ports at least 0.63
+       beats per cycle, an error that no known issue lists
    * - every slot filled, then segments dropped for lack of one
      - drops counted, packet state kept, credits of every segment returned
    * - flush with ports inside a packet, holding a last beat and at a packet
@@ -364,19 +401,20 @@ must deliver a beat within 128 cycles.
 The testbench runs with ``make unit-rxbuf`` on the seeds in
 ``dv/unit/rxbuf/seeds``. The plusarg ``+skip_rate_shared`` leaves out the
 phase with the backlogged port beside 15 busy ports, and ``+rate_shared_only``
-runs that phase alone after reset. ``+rate_port=N`` puts the backlogged port
-on channel ``N`` instead of a random one, and ``+release_all_only`` runs the
-phase with every port released at once alone. Seeds 1 to 12 run every other
-phase, and seeds 101 to 112 run the shared rate phase alone. It misses 7 in 8 on some of them (see
-Lanes), and ``dv/unit/rxbuf/known_issues.txt`` lists them with the rate
-measured on each.
+runs that phase alone after reset, once for every port in turn.
+``+rate_port=N`` puts the backlogged port on channel ``N`` instead of a random
+one (or instead of every port), and ``+release_all_only`` runs the phase with
+every port released at once alone. Seeds 1 to 12 run every other phase, and
+seeds 101 to 112 run the shared rate phase alone. Most ports miss 7 in 8 on
+them (see Turn), and ``dv/unit/rxbuf/known_issues.txt`` lists the
+seeds with the lowest and highest rate measured on each.
 
 Area
 ----
 
 The figures below come from Yosys on the unit alone, with the RAMs and clock
-gates as black boxes. ``make cells UNIT=bl_rxbuf`` gives 26,731 generic cells
-and 3,237 flops. A mapping to the ASAP7 RVT slow-corner cells with the
+gates as black boxes. ``make cells UNIT=bl_rxbuf`` gives 30,398 generic cells
+and 3,317 flops. A mapping to the ASAP7 RVT slow-corner cells with the
 synthesis flow's ABC speed script at 2.5 ns gives the estimates in the table.
 On an earlier version of the unit that mapping came within 0.4% of the full
 flow. The unit has not been run through ``make synth`` in this form.
@@ -389,11 +427,12 @@ flow. The unit has not been run through ``make synth`` in this form.
      - flops
    * - one port (list, segment, output register of 77 bits and its 4-to-1
        lane select), 16 instances
-     - 464
+     - 477
      - 133
-   * - allocator (bindings, grants, bank addresses, decoded lane selects)
-     - 3,534
-     - 323
+   * - allocator (bindings, kept lanes, grants, bank addresses, decoded lane
+       selects)
+     - 5,609
+     - 333
    * - one lane (second-word select, kept word, merge, rotation), 4
        instances
      - 1,182
@@ -405,8 +444,8 @@ flow. The unit has not been run through ``make synth`` in this form.
      - 515
      - 256
    * - whole unit, flattened
-     - 19,100
-     - 3,311
+     - 19,479
+     - 3,317
 
 The plan's line for the unit is 5,500. The 16 output registers and their lane
 selects alone take about 4,600 cells, and the lanes need a 64-bit select from

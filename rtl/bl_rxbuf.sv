@@ -128,6 +128,8 @@ module bl_rxbuf #(
   slot_t    [ NUM_CHANNELS-1:0]                    port_tail;
   logic     [ NUM_CHANNELS-1:0]                    port_fetch_req;
   logic     [ NUM_CHANNELS-1:0]                    port_fetch_urgent;
+  logic     [ NUM_CHANNELS-1:0]                    port_keep;
+  logic     [ NUM_CHANNELS-1:0]                    port_kept;
   slot_t    [ NUM_CHANNELS-1:0]                    port_head;
   logic     [ NUM_CHANNELS-1:0]                    port_head_linked;
   logic     [ NUM_CHANNELS-1:0]                    port_req;
@@ -139,6 +141,7 @@ module bl_rxbuf #(
   logic     [ NUM_CHANNELS-1:0][              2:0] port_shift;
   logic     [ NUM_CHANNELS-1:0]                    port_pool;
   logic     [ NUM_CHANNELS-1:0]                    port_grant;
+  logic     [ NUM_CHANNELS-1:0]                    port_held_grant;
   logic     [ NUM_CHANNELS-1:0]                    port_land;
 
   // lanes
@@ -433,6 +436,8 @@ module bl_rxbuf #(
         .o_tail         (port_tail[p]),
         .o_fetch_req    (port_fetch_req[p]),
         .o_fetch_urgent (port_fetch_urgent[p]),
+        .o_keep         (port_keep[p]),
+        .i_kept         (port_kept[p]),
         .i_fetch        (fetch_grant[p]),
         .o_head         (port_head[p]),
         .o_head_linked  (port_head_linked[p]),
@@ -458,6 +463,7 @@ module bl_rxbuf #(
         .o_shift        (port_shift[p]),
         .o_pool         (port_pool[p]),
         .i_grant        (port_grant[p]),
+        .i_held_grant   (port_held_grant[p]),
         .i_lane_sel     (lane_sel),
         .i_lane_data    (lane_data),
         .o_land         (port_land[p]),
@@ -485,6 +491,7 @@ module bl_rxbuf #(
       .i_slot            (port_slot),
       .i_shift           (port_shift),
       .i_end_room        (end_room),
+      .i_keep            (port_keep),
       .i_turn            (turn_r),
       .i_early           (port_early),
       .i_early_word      (load_word),
@@ -493,7 +500,9 @@ module bl_rxbuf #(
       .i_early_slot      (load_slot),
       .i_early_shift     (load_shift),
       .o_grant           (port_grant),
+      .o_held_grant      (port_held_grant),
       .o_waiting         (port_waiting),
+      .o_kept            (port_kept),
       .o_bank_rd_en      (data_rd_en),
       .o_bank_rd_addr    (data_rd_addr),
       .o_lane_port       (lane_port),

@@ -19,9 +19,12 @@ module bl_rxbuf_alloc #(
     input  logic [NUM_PORTS-1:0][SLOT_WIDTH-1:0] i_slot,
     input  logic [NUM_PORTS-1:0][           2:0] i_shift,
     input  logic [          1:0]                 i_end_room,
+    input  logic [NUM_PORTS-1:0]                 i_keep,
     input  logic [NUM_PORTS-1:0]                 i_turn,
     output logic [NUM_PORTS-1:0]                 o_grant,
+    output logic [NUM_PORTS-1:0]                 o_held_grant,
     output logic [NUM_PORTS-1:0]                 o_waiting,
+    output logic [NUM_PORTS-1:0]                 o_kept,
 
     input logic [ NUM_PORTS-1:0] i_early,
     input logic [WORD_WIDTH-1:0] i_early_word,
@@ -50,6 +53,9 @@ module bl_rxbuf_alloc #(
   import bl_pkg::*;
 
   localparam int unsigned PORT_WIDTH = (NUM_PORTS > 1) ? $clog2(NUM_PORTS) : 1;
+  localparam int unsigned LANE_COUNT_WIDTH = $clog2(NUM_LANES + 1);
+  localparam int unsigned STARVE_CYCLES = 2;
+  localparam int unsigned STARVE_WIDTH = $clog2(STARVE_CYCLES + 1);
   localparam logic [WORD_WIDTH-1:0] LAST_WORD = WORD_WIDTH'(NUM_BANKS - 1);
 
   // request of one port as seen by a lane
@@ -73,14 +79,30 @@ module bl_rxbuf_alloc #(
   logic     [ NUM_LANES-1:0][SLOT_WIDTH-1:0] bound_slot_r;
   logic     [ NUM_LANES-1:0][           2:0] bound_shift_r;
   logic     [ NUM_PORTS-1:0]                 bound_ports;
+  logic     [ NUM_LANES-1:0]                 kept_r;
+  logic     [ NUM_LANES-1:0]                 kept_nxt;
+  logic     [ NUM_LANES-1:0]                 kept_alive;
+  logic     [ NUM_PORTS-1:0]                 kept_ports;
+  logic     [ NUM_LANES-1:0]                 early_lane;
+  logic                                      early_kept;
+  logic                                      turn_wait;
+  logic                                      turn_starved;
+  logic                                      kept_release;
+  logic     [ STARVE_WIDTH-1:0]              starve_r;
+  logic     [LANE_COUNT_WIDTH-1:0]           free_count;
+  logic                                      second_room;
   request_t [ NUM_LANES-1:0]                 held;
   logic     [ NUM_LANES-1:0][ NUM_BANKS-1:0] held_needs;
+  logic     [ NUM_LANES-1:0]                 held_prime;
+  logic     [ NUM_LANES-1:0][ NUM_PORTS-1:0] held_beat_port;
   logic     [ NUM_LANES-1:0]                 held_grant;
+  logic     [ NUM_LANES-1:0]                 held_beat;
   logic     [ NUM_LANES-1:0]                 lane_free;
   logic     [ NUM_BANKS-1:0]                 held_used;
   logic     [           1:0]                 held_ends;
   logic                                      end_free;
   logic     [ NUM_PORTS-1:0]                 wanting;
+  logic     [ NUM_PORTS-1:0]                 lane_open;
   logic     [ NUM_PORTS-1:0]                 direct;
   logic     [ NUM_PORTS-1:0]                 primable;
   logic                                      early_direct;
@@ -200,19 +222,30 @@ module bl_rxbuf_alloc #(
   // A bound lane serves its port for the rest of a segment and keeps the
   // second word of each beat, which is the first word of the next beat. A
   // continuing beat then reads one bank: its second word, or its only word
-  // when the shift is zero.
+  // when the shift is zero. A lane kept across a segment end takes the slot
+  // and shift of the segment its port loads, and its first request reads the
+  // first word alone, as a beat when the shift is zero and as a prime
+  // otherwise.
   always_comb begin
     bound_ports = '0;
+    kept_ports = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
       held[l] = request_of(bound_port_r[l], 1'b0);
       held[l].valid = held[l].valid && bound_r[l] && !i_flush;
       held[l].slot = bound_slot_r[l];
       held[l].shift = bound_shift_r[l];
-      held_needs[l] = second_of(held[l].word, held[l].two) |
-          ((held[l].shift == '0) ? bank_of(held[l].word) : '0);
-      lane_free[l] = !held[l].valid;
+      held_needs[l] = (kept_r[l] || held[l].shift == '0) ? bank_of(held[l].word) :
+          second_of(held[l].word, held[l].two);
+      held_prime[l] = kept_r[l] && held[l].shift != '0;
+      held_beat_port[l] = held_prime[l] ? '0 : bound_port_r[l];
+      kept_alive[l] = bound_r[l] && kept_r[l] && !i_flush &&
+          (bound_port_r[l] & (i_req | i_early | i_keep)) != '0;
+      early_lane[l] = kept_r[l] && bound_r[l] && (bound_port_r[l] & i_early) != '0;
+      lane_free[l] = !held[l].valid && !kept_alive[l];
+      kept_ports = kept_ports | ((bound_r[l] && kept_r[l]) ? bound_port_r[l] : '0);
       bound_ports = bound_ports | (bound_r[l] ? bound_port_r[l] : '0);
     end
+    early_kept = early_lane != '0;
   end
 
   // Bound lanes go first, from a first lane that rotates every cycle. Two
@@ -249,7 +282,8 @@ module bl_rxbuf_alloc #(
         held_grant = held_grant | grant_from[r];
       end
     end
-    end_free = held_ends < i_end_room;
+    held_beat = held_grant & ~held_prime;
+    end_free  = held_ends < i_end_room;
   end
 
   // A waiting port fits when its first beat finds its banks free (direct), or
@@ -280,8 +314,40 @@ module bl_rxbuf_alloc #(
         primable[p] = early_primable;
       end
     end
-    wanting = (i_req | i_early) & ~bound_ports & {NUM_PORTS{!i_flush}};
+    wanting = ((i_req & ~bound_ports) | i_early) & {NUM_PORTS{!i_flush}};
   end
+
+  // While the port at the turn waits for a lane, one free lane is left for
+  // it. After STARVE_CYCLES cycles with no free lane, ending lanes are not
+  // kept and, once no lane streams, kept lanes are given up. The delay is
+  // there because beside 15 busy ports the turn is short of a lane at about
+  // a third of the segment ends of a streaming port, and taking the lane at
+  // once costs that port more than a third of its rate.
+  always_comb begin
+    free_count = '0;
+    for (int l = 0; l < NUM_LANES; l++) begin
+      free_count = free_count + LANE_COUNT_WIDTH'(lane_free[l]);
+    end
+    turn_wait = (i_turn & wanting & ~kept_ports) != '0;
+    lane_open = i_early & {NUM_PORTS{early_kept}};
+    if (free_count > (turn_wait ? LANE_COUNT_WIDTH'(1) : '0)) begin
+      lane_open = '1;
+    end else if (free_count != '0) begin
+      lane_open = lane_open | i_turn;
+    end
+    second_room = !turn_wait || free_count > LANE_COUNT_WIDTH'(2);
+  end
+
+  always_ff @(posedge i_clk) begin
+    if (!i_rst_n || !turn_wait || lane_free != '0) begin
+      starve_r <= '0;
+    end else if (!turn_starved) begin
+      starve_r <= starve_r + 1'b1;
+    end
+  end
+
+  assign turn_starved = turn_wait && lane_free == '0 && starve_r == STARVE_WIDTH'(STARVE_CYCLES);
+  assign kept_release = turn_starved && (bound_r & ~kept_r) == '0;
 
   // The port at the turn goes first when it fits. Next comes a port whose
   // next segment loads in this cycle, because it has just given up its lane
@@ -296,7 +362,7 @@ module bl_rxbuf_alloc #(
     logic [NUM_PORTS-1:0] upper;
     logic [NUM_PORTS-1:0] lower;
     logic                 early_second;
-    waiting = wanting & (direct | primable);
+    waiting = wanting & lane_open & (direct | primable);
     for (int p = 0; p < NUM_PORTS; p++) begin
       upper[p] = waiting[p] && 32'(port_rot_r) <= p;
     end
@@ -311,8 +377,8 @@ module bl_rxbuf_alloc #(
     fresh_direct = (new_pick & direct) != '0;
     fresh_needs = fresh_direct ? fresh_needs_of(fresh.word, fresh.two) :
         prime_needs_of(fresh.word, fresh.shift);
-    fresh_lane = lowest_lane(lane_free);
-    fresh_grant = (new_pick != '0) && (lane_free != '0);
+    fresh_lane = ((new_pick & i_early) != '0 && early_kept) ? early_lane : lowest_lane(lane_free);
+    fresh_grant = new_pick != '0;
 
     waiting = wanting & primable & ~i_early;
     for (int p = 0; p < NUM_PORTS; p++) begin
@@ -325,21 +391,26 @@ module bl_rxbuf_alloc #(
     end
     second = early_second ? early : request_of(second_pick, 1'b1);
     second_needs = prime_needs_of(second.word, second.shift);
-    second_lane = lowest_lane(lane_free & ~fresh_lane);
+    second_lane = (early_second && early_kept) ? early_lane : lowest_lane(lane_free & ~fresh_lane);
     second_grant = fresh_grant && (second_pick & ~new_pick) != '0 && second_lane != '0 &&
-        (second_needs & fresh_needs) == '0;
+        (second_needs & fresh_needs) == '0 && ((early_second && early_kept) || second_room);
   end
 
+  assign o_kept = kept_ports;
+
+  // The held grants alone go to the segment fetch, so only the bound lanes
+  // are in front of the metadata read address.
   always_comb begin
     o_grant = '0;
+    o_held_grant = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      lane_beat[l] = held_grant[l] || (fresh_grant && fresh_lane[l] && fresh_direct);
-      lane_prime[l] = (fresh_grant && fresh_lane[l] && !fresh_direct) ||
-          (second_grant && second_lane[l]);
+      lane_beat[l] = held_beat[l] || (fresh_grant && fresh_lane[l] && fresh_direct);
+      lane_prime[l] = (held_grant[l] && held_prime[l]) ||
+          (fresh_grant && fresh_lane[l] && !fresh_direct) || (second_grant && second_lane[l]);
       lane_grant[l] = lane_beat[l] || lane_prime[l];
       lane_port[l] = '0;
       if (held_grant[l]) begin
-        lane_port[l] = bound_port_r[l];
+        lane_port[l] = held_beat_port[l];
       end else if (lane_beat[l]) begin
         lane_port[l] = new_pick;
       end
@@ -354,8 +425,10 @@ module bl_rxbuf_alloc #(
         lane_needs[l]   = fresh_needs;
       end
       lane_end[l] = lane_beat[l] && lane_request[l].is_end;
-      o_grant = o_grant | lane_port[l];
+      o_grant = o_grant | (held_grant[l] ? held_beat_port[l] : '0);
+      o_held_grant = o_held_grant | (held_grant[l] ? held_beat_port[l] : '0);
     end
+    o_grant = o_grant | (new_pick & direct);
   end
 
   // binding state
@@ -369,15 +442,29 @@ module bl_rxbuf_alloc #(
     end
   end
 
+  // A lane that ends a segment of a port with more to read is kept, unless
+  // the turn is short of a lane.
   always_comb begin
+    logic held_keep;
+    logic fresh_keep;
+    fresh_keep = (new_pick & i_keep) != '0 && !turn_starved;
     for (int l = 0; l < NUM_LANES; l++) begin
-      bound_nxt[l] = held[l].valid && !(held_grant[l] && held[l].is_end);
+      held_keep = (bound_port_r[l] & i_keep) != '0 && !turn_starved;
       bound_port_nxt[l] = bound_port_r[l];
+      if (held_grant[l]) begin
+        kept_nxt[l]  = held_beat[l] && held[l].is_end;
+        bound_nxt[l] = !kept_nxt[l] || held_keep;
+      end else begin
+        kept_nxt[l]  = kept_r[l];
+        bound_nxt[l] = kept_r[l] ? kept_alive[l] && !kept_release : held[l].valid;
+      end
       if (fresh_grant && fresh_lane[l]) begin
-        bound_nxt[l] = !(fresh_direct && fresh.is_end);
+        kept_nxt[l] = fresh_direct && fresh.is_end;
+        bound_nxt[l] = !kept_nxt[l] || fresh_keep;
         bound_port_nxt[l] = new_pick;
       end
       if (second_grant && second_lane[l]) begin
+        kept_nxt[l] = 1'b0;
         bound_nxt[l] = 1'b1;
         bound_port_nxt[l] = second_pick;
       end
@@ -390,30 +477,45 @@ module bl_rxbuf_alloc #(
       if (lane_grant[l] && !held_grant[l]) begin
         bound_slot_r[l]  <= lane_request[l].slot;
         bound_shift_r[l] <= lane_request[l].shift;
+      end else if (early_lane[l]) begin
+        bound_slot_r[l]  <= early.slot;
+        bound_shift_r[l] <= early.shift;
       end
     end
     if (!i_rst_n || i_flush) begin
       bound_r <= '0;
+      kept_r  <= '0;
     end else begin
       bound_r <= bound_nxt;
+      kept_r  <= kept_nxt & bound_nxt;
     end
   end
 
-  // bank reads
+  // bank reads, taken from the requests rather than the lanes, so the choice
+  // of a free lane is not in their path
   always_comb begin
     o_bank_rd_en   = '0;
     o_bank_rd_addr = '0;
-    for (int l = 0; l < NUM_LANES; l++) begin
-      for (int b = 0; b < NUM_BANKS; b++) begin
-        if (lane_grant[l] && lane_needs[l][b]) begin
+    for (int b = 0; b < NUM_BANKS; b++) begin
+      for (int l = 0; l < NUM_LANES; l++) begin
+        if (held_grant[l] && held_needs[l][b]) begin
           o_bank_rd_en[b]   = 1'b1;
-          o_bank_rd_addr[b] = o_bank_rd_addr[b] | lane_request[l].slot;
+          o_bank_rd_addr[b] = o_bank_rd_addr[b] | held[l].slot;
         end
+      end
+      if (fresh_grant && fresh_needs[b]) begin
+        o_bank_rd_en[b]   = 1'b1;
+        o_bank_rd_addr[b] = o_bank_rd_addr[b] | fresh.slot;
+      end
+      if (second_grant && second_needs[b]) begin
+        o_bank_rd_en[b]   = 1'b1;
+        o_bank_rd_addr[b] = o_bank_rd_addr[b] | second.slot;
       end
     end
   end
 
-  // segment ends, lowest lane first
+  // segment ends, bound lanes first and then the new binding, taken from
+  // the requests so that the choice of a free lane is not in their path
   always_comb begin
     logic [1:0] count;
     o_end_valid = '0;
@@ -421,15 +523,24 @@ module bl_rxbuf_alloc #(
     o_end_slot = '0;
     count = '0;
     for (int l = 0; l < NUM_LANES; l++) begin
-      if (lane_end[l]) begin
+      if (held_beat[l] && held[l].is_end) begin
         for (int e = 0; e < MAX_ENDS; e++) begin
           if (count == 2'(e)) begin
             o_end_valid[e] = 1'b1;
-            o_end_port[e]  = lane_port[l];
-            o_end_slot[e]  = lane_request[l].slot;
+            o_end_port[e]  = bound_port_r[l];
+            o_end_slot[e]  = held[l].slot;
           end
         end
         count = count + 1'b1;
+      end
+    end
+    if (fresh_grant && fresh_direct && fresh.is_end) begin
+      for (int e = 0; e < MAX_ENDS; e++) begin
+        if (count == 2'(e)) begin
+          o_end_valid[e] = 1'b1;
+          o_end_port[e]  = new_pick;
+          o_end_slot[e]  = fresh.slot;
+        end
       end
     end
   end
@@ -489,6 +600,27 @@ module bl_rxbuf_alloc #(
   a_two_bindings :
   assert property (@(posedge i_clk) disable iff (!i_rst_n)
     second_grant |-> fresh_grant && (second_pick & new_pick) == '0 && (second_lane & fresh_lane) == '0);
+
+  a_kept_bound :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (kept_r & ~bound_r) == '0);
+
+  // a loading port with a kept lane is bound on that lane and no other
+  a_kept_lane_used :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    early_kept && fresh_grant && (new_pick & i_early) != '0 |-> fresh_lane == early_lane);
+
+  a_kept_lane_second :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    early_kept && second_grant && (second_pick & i_early) != '0 |-> second_lane == early_lane);
+
+  // a port other than the turn never takes the last free lane while the turn waits
+  a_turn_lane :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n)
+    turn_wait && free_count == LANE_COUNT_WIDTH'(1) && fresh_grant && (new_pick & i_turn) == '0
+    |-> fresh_lane == early_lane);
+
+  a_held_grant :
+  assert property (@(posedge i_clk) disable iff (!i_rst_n) (o_held_grant & ~o_grant) == '0);
 
   // a port is bound to at most one lane
   a_bound_once :

@@ -16,6 +16,8 @@ module bl_rxbuf_port #(
 
     output logic                  o_fetch_req,
     output logic                  o_fetch_urgent,
+    output logic                  o_keep,
+    input  logic                  i_kept,
     input  logic                  i_fetch,
     output logic [SLOT_WIDTH-1:0] o_head,
     output logic                  o_head_linked,
@@ -43,6 +45,7 @@ module bl_rxbuf_port #(
     output logic [           2:0] o_shift,
     output logic                  o_pool,
     input  logic                  i_grant,
+    input  logic                  i_held_grant,
 
     input  logic [NUM_LANES-1:0]                              i_lane_sel,
     input  logic [NUM_LANES-1:0][bl_pkg::AXIS_DATA_WIDTH-1:0] i_lane_data,
@@ -146,12 +149,18 @@ module bl_rxbuf_port #(
   assign o_head = head_r;
   assign o_head_linked = !single;
 
-  // A fetch is issued in the cycle the last beat is granted, so the next
-  // segment can load in the cycle that beat lands, or failing that while the
-  // beat lands. It is discarded if the beat does not land.
+  // A fetch is issued in the cycle the last beat is granted on a bound lane,
+  // so the next segment can load in the cycle that beat lands, or failing that
+  // while the beat lands. It is discarded if the beat does not land. A last
+  // beat granted by a new binding fetches only when it lands, which keeps the
+  // new bindings out of the metadata read address path.
   assign o_fetch_req = list_valid_r && !fetch_r && !i_flush
-      && (!cur_valid_r || (i_grant && o_req_end) || (inflight && land_end && !kill_r));
-  assign o_fetch_urgent = o_fetch_req && cur_valid_r;
+      && (!cur_valid_r || (i_held_grant && o_req_end) || (inflight && land_end && !kill_r));
+  assign o_fetch_urgent = o_fetch_req && (cur_valid_r || i_kept);
+
+  // another segment to read after the current one
+  assign o_keep = (fetch_r ? fetch_linked_r : list_valid_r) && !i_flush && !close_pending_r
+      && !(skip_r && out_valid_r);
 
   assign head_load = commit || (append && !list_valid_r);
 

@@ -15,6 +15,8 @@ module tb_rxbuf;
   localparam int RATE_SEGMENTS = 32;
   localparam int RATE_BEATS = 7 * RATE_SEGMENTS;
   localparam int PACE_SHARED = 98;
+  localparam int RATE_FLOOR_BEATS = 63;
+  localparam int RATE_FLOOR_CYCLES = 100;
   localparam int PACE_LIMIT = 5 * 2 * FLIT_PAYLOAD_BYTES;
   localparam int WAIT_LIMIT = 128;
   localparam int RELEASE_FILL = 120;
@@ -1054,15 +1056,13 @@ module tb_rxbuf;
   endtask
 
   // one beat per cycle, with one cycle per 56-byte segment allowed for the
-  // change of segment
-  task automatic measure_rate(input string phase, input bit shared);
+  // change of segment. Beside busy ports, a port under the floor of 0.63 is
+  // an error of its own, which no known issue lists.
+  task automatic measure_rate(input string phase, input bit shared, input int port);
     segment_t seg;
-    int port;
     int window;
     bit pool;
     set_ready(20, 100);
-    port = $urandom_range(CHANNELS - 1);
-    void'($value$plusargs("rate_port=%d", port));
     stalled[port] = 1'b1;
     for (int i = 0; i < RATE_SEGMENTS; i++) begin
       wait_credit(port, pool);
@@ -1095,6 +1095,10 @@ module tb_rxbuf;
     end else begin
       $display("%s: port %0d took %0d beats in %0d cycles, %0.3f beats per cycle (at least 0.875)",
                phase, port, rate_beats, window, real'(rate_beats) / real'(window));
+      if (shared && RATE_FLOOR_CYCLES * rate_beats < RATE_FLOOR_BEATS * window) begin
+        fail($sformatf("%s: port %0d took %0d beats in %0d cycles, under the floor of 0.63",
+                       phase, port, rate_beats, window));
+      end
       if (8 * rate_beats < 7 * window) begin
         fail($sformatf("%s: %0d beats in %0d cycles is below 7 in 8", phase, rate_beats, window));
       end
@@ -1141,7 +1145,8 @@ module tb_rxbuf;
     end
   endtask
 
-  // +rate_shared_only runs the shared rate phase alone after reset, and
+  // +rate_shared_only runs the shared rate phase alone after reset, on every
+  // port in turn or on the one port that +rate_port names, and
   // +skip_rate_shared runs every phase but that one
   initial begin
     int seed;
@@ -1232,7 +1237,13 @@ module tb_rxbuf;
     idle_cycles(4);
 
     if (shared_only) begin
-      measure_rate("rate shared", 1'b1);
+      if ($value$plusargs("rate_port=%d", port)) begin
+        measure_rate("rate shared", 1'b1, port);
+      end else begin
+        for (int c = 0; c < CHANNELS; c++) begin
+          measure_rate("rate shared", 1'b1, c);
+        end
+      end
       end_test(1'b0);
     end
     if (release_only) begin
@@ -1321,9 +1332,13 @@ module tb_rxbuf;
 
     // one port with a backlog and a sink that is always ready, alone and
     // with the other ports running under random stalls
-    measure_rate("rate alone", 1'b0);
+    port = $urandom_range(CHANNELS - 1);
+    void'($value$plusargs("rate_port=%d", port));
+    measure_rate("rate alone", 1'b0, port);
     if (!skip_shared) begin
-      measure_rate("rate shared", 1'b1);
+      port = $urandom_range(CHANNELS - 1);
+      void'($value$plusargs("rate_port=%d", port));
+      measure_rate("rate shared", 1'b1, port);
     end
 
     // fill every slot, then drop segments for lack of one. a dropped middle

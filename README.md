@@ -103,8 +103,8 @@ OpenROAD flow scripts with the ASAP7 platform.
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
 | one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
 | one egress port with TREADY always high, alone and after a peer reset | at least 0.95 beats per cycle | 1.00 beats per cycle | `make top` (tests `one_channel_rate`, `rate_after_reset`) |
-| a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles | 0.46 (port 15) and 0.47 (port 13) at the top level, 0.54 to 0.86 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`); the `make unit-rxbuf` testbench on seeds 101 to 112 with `+rate_shared_only +rate_port=N` for each port |
-| longest wait of a ready egress port with a stored segment, every port released at once | at most 128 cycles | 55 cycles | `make top` (test `egress_wait_all`) |
+| a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles, and never under 0.63 on any port | 0.70 on ports 15 and 13 and 0.666 to 0.734 over every port at the top level, 0.631 to 0.896 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`, `egress_share_every_port`); `make unit-rxbuf` (seeds 101 to 112, every port in turn) |
+| longest wait of a ready egress port with a stored segment, every port released at once | at most 128 cycles | 86 cycles | `make top` (test `egress_wait_all`) |
 | line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.7% of branches, 14 of 14 cover points | `make coverage` |
 | planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 41) | `make mutants` |
 | read-allocator proof at two channels (no bank twice, every waiting entry within four cycles) | proved | proved, unbounded (abc pdr) | `make formal` |
@@ -163,12 +163,12 @@ The same list, with reasons, is in `doc/known_issues.rst`.
   `bl_sched`) survives and is waived, because the planner drains in the one
   cycle it changes. Row 4 is the other waived row.
 - A backlogged egress port beside 15 busy ports takes under 7 beats in 8
-  cycles: tests `egress_share_15` and `egress_share_13` fail at 0.46 and 0.47
-  beats per cycle (`make top`), and the unit testbench measures 0.54 to 0.86
+  cycles: tests `egress_share_15` and `egress_share_13` fail at 0.70 beats
+  per cycle (`make top`), and the unit testbench measures 0.631 to 0.896
   over every port (`make unit-rxbuf`, seeds 101 to 112, listed as expected
   failures).
 - The 128-cycle bound on the wait of a ready egress port is a tested figure
-  (55 cycles in `egress_wait_all`), not one that holds by construction.
+  (86 cycles in `egress_wait_all`), not one that holds by construction.
 - The latency target holds with little margin (77 to 78 cycles on the test
   seeds, 80 to 81 on another seed of `sparse_samples` in trial runs, and 80
   in a trial run of the aligned burst with every channel rated).
