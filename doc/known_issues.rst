@@ -75,12 +75,20 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        of one. Every port stays above 0.63 beats per cycle, which the unit
        testbench and ``egress_share_every_port`` check. Both tests and the
        unit seeds are listed as expected failures with their messages.
+   * - The floor of 0.63 beats per cycle on every backlogged egress port
+       holds with little margin
+     - The unit testbench measures 0.631 (seed 104, port 10) and 0.633
+       (seed 105, port 6), and the top level 0.666 at its lowest. The loss
+       comes mostly from a port that gives its kept lane up to a starved
+       turn and then waits about 30 cycles for another, so another seed can
+       fall under the floor.
    * - The longest wait of a ready egress port with a stored segment is a
        tested figure
      - The interface states 128 cycles, and the unit testbench measures 56
        to 106 cycles over seeds 1 to 30 after every port is released at once
-       (``egress_wait_all`` passes at 86 cycles at the top level). The turn port takes a free lane only when
-       its first bank fits, so the bound does not hold by construction.
+       (``egress_wait_all`` passes at 86 cycles at the top level). The turn
+       port takes a free lane only when its first bank fits, so the bound
+       does not hold by construction.
    * - The latency target holds with little margin
      - The top-level tests measure 77 to 78 cycles against 80 on their
        seeds, and ``sparse_samples`` measured 80 to 81 cycles on seed 2 in

@@ -47,9 +47,10 @@ low-power idle and an APB4 register file. One instance,
   low-power idle through the PHY handshake, with the ACK refresh kept running
   until the PHY acknowledges low power.
 - The AXI4-Lite register tunnel: up to four ordered accesses with 8-bit tags,
-  a write taken with its address and data together so that a read never
-  waits on W, timeouts, withdrawal of requests whose access has ended,
-  stale-response discard and a pipelined manager on the far die.
+  AW and W taken on their own handshakes with ready outputs driven from
+  registers, a read that never waits on W, timeouts, withdrawal of requests
+  whose access has ended, stale-response discard and a pipelined manager on
+  the far die.
 - Frame-time transfer: TIME flits after each local frame pulse, the two-way
   offset with the programmed asymmetry correction, and the remote frame pulse
   extrapolated with the programmed period.
@@ -104,7 +105,8 @@ OpenROAD flow scripts with the ASAP7 platform.
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
 | one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
 | one egress port with TREADY always high, alone and after a peer reset | at least 0.95 beats per cycle | 1.00 beats per cycle | `make top` (tests `one_channel_rate`, `rate_after_reset`) |
-| a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles, and never under 0.63 on any port | 0.70 on ports 15 and 13 and 0.666 to 0.734 over every port at the top level, 0.631 to 0.896 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`, `egress_share_every_port`); `make unit-rxbuf` (seeds 101 to 112, every port in turn) |
+| a backlogged egress port beside 15 busy ports with random stalls | at least 7 beats in 8 cycles | 0.70 on ports 15 and 13 at the top level, 0.631 to 0.896 over every port in the unit testbench | `make top` (tests `egress_share_15`, `egress_share_13`); `make unit-rxbuf` (seeds 101 to 112, every port in turn) |
+| the same, on every port, floor of the figure listed before | at least 0.63 beats per cycle on every port | 0.666 to 0.734 at the top level (seeds 89 and 90), 0.631 in the unit testbench | `make top` (test `egress_share_every_port`); `make unit-rxbuf` (seeds 101 to 112) |
 | longest wait of a ready egress port with a stored segment, every port released at once | at most 128 cycles | 86 cycles | `make top` (test `egress_wait_all`) |
 | line and branch coverage of `rtl/`, waivers excluded, over every unit and top-level test | at least 90% each | 99.8% of lines, 99.7% of branches, 14 of 14 cover points | `make coverage` |
 | planted faults | each killed, at most two waived | 28 killed, 2 survivors waived (rows 4 and 41) | `make mutants` |
@@ -168,6 +170,8 @@ The same list, with reasons, is in `doc/known_issues.rst`.
   per cycle (`make top`), and the unit testbench measures 0.631 to 0.896
   over every port (`make unit-rxbuf`, seeds 101 to 112, listed as expected
   failures).
+- The floor of 0.63 beats per cycle on every backlogged egress port holds
+  with little margin: 0.631 on port 10 of unit seed 104 (`make unit-rxbuf`).
 - The 128-cycle bound on the wait of a ready egress port is a tested figure
   (86 cycles in `egress_wait_all`), not one that holds by construction.
 - The latency target holds with little margin (77 to 78 cycles on the test
