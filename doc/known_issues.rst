@@ -9,23 +9,22 @@ place yet, or a weakness found by reasoning. The README carries the same list.
 
    * - issue
      - reason
-   * - 85,666 standard cells against the target of below 40,000
+   * - 88,197 standard cells against the target of below 40,000
        (``make synth``)
      - Two area passes took the design from 139,445 cells, but every unit
        is still over its budget (``synthesis.rst``):
-       ``bl_ingress`` 17,627 against 12,500, ``bl_segbuf`` 8,877 against 4,500,
-       ``bl_sched`` 4,757 against 2,000, ``bl_flit_tx`` 18,751 against 8,000,
-       ``bl_flit_rx`` 7,786 against 4,200, ``bl_rxbuf`` 18,677 against 5,500,
-       ``bl_link`` 521 against 500 and ``bl_tunnel`` 8,617 against 2,800.
+       ``bl_ingress`` 17,352 against 12,500, ``bl_segbuf`` 8,762 against 4,500,
+       ``bl_sched`` 4,819 against 2,000, ``bl_flit_tx`` 20,020 against 8,000,
+       ``bl_flit_rx`` 8,194 against 4,200, ``bl_rxbuf`` 19,632 against 5,500,
+       ``bl_link`` 546 against 500 and ``bl_tunnel`` 8,819 against 2,800.
        Area-oriented mapping made the design and single blocks larger. The
        estimated floor of the named structures is about 63,000.
-   * - Setup slack before placement is +34.1 ps at the slow corner
+   * - Setup slack before placement is +33.3 ps at the slow corner
        (``make synth``)
-     - The worst path runs from an egress port's word register to the RX
-       buffer's link and metadata read address. The same path had +262.0 ps
-       before the fetch and lane orders were made to rotate over the ports.
-       Placement and routing will add wire delay that this figure does not
-       hold, and no layout of ``bl_rxbuf`` has been run.
+     - The worst path runs from an egress port's word register through the
+       RX buffer's allocator to its lane binding registers. Placement and
+       routing add wire delay that this figure does not hold (see the
+       layout entry below).
    * - Layout is run on two units only, and both fail
        (``make pnr UNIT=<unit>``)
      - ``bl_sched`` routes with every net routed and no router DRC

@@ -137,50 +137,50 @@ the area revision.
      - first
      - SRAM macros
    * - ``bl_ingress``
-     - 17,627
+     - 17,352
      - 2,728
      - 12,500
      - 35,688
      - 0
    * - ``bl_segbuf``
-     - 8,877
+     - 8,762
      - 975
      - 4,500
      - 7,150
      - 4
    * - ``bl_sched``
-     - 4,757
+     - 4,819
      - 934
      - 2,000
      - 9,102
      - 0
    * - ``bl_flit_tx``
-     - 18,751
+     - 20,020
      - 2,007
      - 8,000
      - 29,469
      - 1
    * - ``bl_flit_rx``
-     - 7,786
+     - 8,194
      - 1,857
      - 4,200
      - 16,436
      - 0
    * - ``bl_rxbuf``
-     - 18,677
-     - 3,323
+     - 19,632
+     - 3,329
      - 5,500
      - 25,035
      - 9
    * - ``bl_link``
-     - 521
+     - 546
      - 132
      - 500
      - 870
      - 0
    * - ``bl_tunnel``
-     - 8,617
-     - 2,104
+     - 8,819
+     - 2,108
      - 2,800
      - 15,642
      - 0
@@ -191,15 +191,15 @@ the area revision.
      - 53
      - 0
    * - total
-     - 85,666
-     - 14,061
+     - 88,197
+     - 14,071
      - target below 40,000
      - 139,445
      - 14
 
-The total is 85,666 standard cells against the target of below 40,000, after
-two area passes on every unit. Flops account for 14,061 cells and buffers
-inserted by abc for 8,160. Every unit is over its budget. The receiver hands
+The total is 88,197 standard cells against the target of below 40,000, after
+two area passes on every unit. Flops account for 14,071 cells and buffers
+inserted by abc for 8,453. Every unit is over its budget. The receiver hands
 over unrotated pieces and the RX buffer stores segments at their payload
 positions, with one output register per egress port. The three-flit assembly
 buffer of ``bl_flit_tx`` is the largest single block. A two-flit buffer does
@@ -253,35 +253,35 @@ figures are estimates that do not add up exactly to the unit counts above.
      - worst slack (ps)
    * - ``bl_rxbuf``
      - 0
-     - 34.1
+     - 33.3
    * - ``bl_flit_tx``
      - 0
-     - 214.6
+     - 298.5
    * - ``bl_segbuf``
      - 0
-     - 222.6
-   * - ``bl_sched``
-     - 0
-     - 377.2
+     - 315.4
    * - ``bl_ingress``
      - 0
-     - 379.4
+     - 331.3
+   * - ``bl_sched``
+     - 0
+     - 438.6
    * - ``bl_tunnel``
      - 0
-     - 594.5
+     - 702.9
    * - ``bl_flit_rx``
      - 0
-     - 938.4
+     - 931.7
    * - ``bl_link``
      - 0
-     - 1,066.8
+     - 1,014.0
 
-No data path fails. The tightest path runs from the RX buffer's port state to
-the read address of its link and metadata banks, with 34.1 ps of slack. The path from one ingress
+No data path fails. The tightest path runs from the RX buffer's port state
+through its allocator to the lane binding registers, with 33.3 ps of slack. The path from one ingress
 port's TVALID through the bank write arbiters to another port's registered
 TREADY, which failed by 28 ps in a trial synthesis when the arbiters chose
 their request class from the requests themselves, now has a slack of
-379.4 ps. The worst path from ``i_rst_n`` has a slack of 194.4 ps.
+331.3 ps. The worst path from ``i_rst_n`` has a slack of 228.6 ps.
 
 Area-oriented mapping (``ABC_AREA = 1``) was tried on the design of an
 intermediate stage of the revision. It came to 112,301 cells against 99,769
@@ -302,7 +302,7 @@ routing use three threads (``PNR_CORES``). ``make pnr`` without a unit runs the
 eight units one after another and then ``make gate`` (Gate-level checks), and
 fails if any of them fails.
 
-The whole design is not laid out. At 85,666 cells it is past the 40,000 cells
+The whole design is not laid out. At 88,197 cells it is past the 40,000 cells
 up to which a block is laid out whole, and detailed routing of 60,000 ASAP7
 cells took 18 GB, more than a 24 GiB machine shared with other builds can
 give. The layout is therefore taken unit by unit.

@@ -119,8 +119,8 @@ OpenROAD flow scripts with the ASAP7 platform.
 | CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 183 and 196 flits with CRC errors, no loss | `make top` (test `bit_errors`) |
 | recovered remote frame pulse at PHY latencies 8/8, 16/16 and 8/16 | within one cycle of the programmed offset | within one cycle, every pulse | `make top` (test `time_transfer`) |
 | lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 279 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
-| standard cells, SRAM macros excluded, every feature built | below 40,000 | 85,666 (first full synthesis 139,445) | `make synth` |
-| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +34.1 ps (RX buffer link and metadata read address), no failing endpoint | `make synth` |
+| standard cells, SRAM macros excluded, every feature built | below 40,000 | 88,197 (first full synthesis 139,445) | `make synth` |
+| worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +33.3 ps (RX buffer lane binding registers), no failing endpoint | `make synth` |
 | layout of each unit at 2.5 ns, WC and BC: every net routed, no router DRC violation, no negative setup or hold slack | met on every unit | `bl_sched`: all nets routed, no DRC violation, setup -271.0 ps and hold -4.5 ps at WC; `bl_link` stops at clock tree synthesis on hold; the other six units not run | `make pnr UNIT=<unit>` |
 | synthesized netlist, one top-level test | passes | `one_channel` passes | `make gate-top` |
 | synthesized netlist started from X in Icarus: every control output known after reset | known | known from the last reset cycle on | `make gate-reset` |
@@ -130,25 +130,31 @@ main blocks of each reworked unit are in `doc/synthesis.rst`):
 
 | unit | cells | flops | budget |
 | --- | --- | --- | --- |
-| `bl_ingress` | 17,627 | 2,728 | 12,500 |
-| `bl_segbuf` | 8,877 | 975 | 4,500 |
-| `bl_sched` | 4,757 | 934 | 2,000 |
-| `bl_flit_tx` | 18,751 | 2,007 | 8,000 |
-| `bl_flit_rx` | 7,786 | 1,857 | 4,200 |
-| `bl_rxbuf` | 18,677 | 3,323 | 5,500 |
-| `bl_link` | 521 | 132 | 500 |
-| `bl_tunnel` | 8,617 | 2,104 | 2,800 |
-| total (with 53 cells of top-level glue) | 85,666 | 14,061 | 40,000 |
+| `bl_ingress` | 17,352 | 2,728 | 12,500 |
+| `bl_segbuf` | 8,762 | 975 | 4,500 |
+| `bl_sched` | 4,819 | 934 | 2,000 |
+| `bl_flit_tx` | 20,020 | 2,007 | 8,000 |
+| `bl_flit_rx` | 8,194 | 1,857 | 4,200 |
+| `bl_rxbuf` | 19,632 | 3,329 | 5,500 |
+| `bl_link` | 546 | 132 | 500 |
+| `bl_tunnel` | 8,819 | 2,108 | 2,800 |
+| total (with 53 cells of top-level glue) | 88,197 | 14,071 | 40,000 |
+
+Unit counts move by several hundred cells between runs of `make synth` with
+no change to the unit's RTL (`bl_flit_rx` by 408 since the run before this
+one), because abc maps each unit with timing from the whole design.
+`bl_flit_tx`, taken alone through the layout flow's synthesis step, gave
+19,414 cells before its last change and 18,245 after it.
 
 ## Known issues
 
 The same list, with reasons, is in `doc/known_issues.rst`.
 
-- The design is 85,666 standard cells against the target of below 40,000
+- The design is 88,197 standard cells against the target of below 40,000
   (`make synth`), and every unit is over its budget (table above) after two
   area passes. The third area pass of the plan has not been built.
-- Setup slack before placement is only +34.1 ps (`make synth`), at the RX
-  buffer's link and metadata read address.
+- Setup slack before placement is only +33.3 ps (`make synth`), at the RX
+  buffer's lane binding registers.
 - Layout, hold at the fast corner and timing after routing have not been
   run on `bl_tunnel`, `bl_flit_rx`, `bl_segbuf`, `bl_ingress`, `bl_rxbuf` and
   `bl_flit_tx`, and the two units laid out fail (`make pnr UNIT=<unit>`):
