@@ -241,9 +241,10 @@ the state at the start of the cycle:
 
 While a write's address is held AWREADY is low and WREADY high, and while
 its data is held WREADY is low and AWREADY high. A response raised in the
-cycle may already count as free, and a read accepted in either of the two
-previous cycles may still wait to be queued, so the checker accepts either
-outcome in those cycles. It prints each kind of fault once. A write is
+cycle may already count as free, a read accepted in either of the two
+previous cycles may still wait to be queued, and a write accepted in one of
+the three previous cycles may still wait to be queued with AWREADY and
+WREADY low, so the checker accepts either outcome in those cycles. It prints each kind of fault once. A write is
 accepted in the cycle its second half is taken and is queued ahead of a read
 accepted in the same cycle. Responses must come in the order of acceptance
 with OKAY and the far model's read data, and the far manager port must issue
