@@ -25,16 +25,24 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        RX buffer's allocator to its lane binding registers. Placement and
        routing add wire delay that this figure does not hold (see the
        layout entry below).
-   * - Layout is run on two units only, and both fail
+   * - Layout is run on three units only, and all three fail
        (``make pnr UNIT=<unit>``)
      - ``bl_sched`` routes with every net routed and no router DRC
        violation, but fails setup by 271.0 ps and hold by 4.5 ps at WC.
        ``bl_link`` stops at clock tree synthesis, because every path from an
        input to a flop fails hold by up to 140 ps and the flow's hold repair
-       stops at its buffer limit. Layout, hold at the fast corner and timing
-       after routing have not been run on ``bl_tunnel``, ``bl_flit_rx``,
-       ``bl_segbuf``, ``bl_ingress``, ``bl_rxbuf`` and ``bl_flit_tx``, because
-       each run takes hours. The whole design is laid out unit by unit, not
+       stops at its buffer limit. ``bl_tunnel`` stops there for the same
+       reason (2,254 hold buffers, 175 ps short). Run again with
+       ``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``, it routes
+       11,159 nets with none unrouted and no router DRC violation, meets
+       setup (+223.2 ps at WC, +371.3 ps at BC) and fails hold by 200.1 ps
+       at WC and 88.8 ps at BC on 1,299 endpoints. Every one of those paths
+       starts at an input port, whose minimum delay of 50 ps counts from the
+       ideal clock edge while the unit's clock reaches its flops 90 to 270
+       ps later, and no path between two flops fails hold. Layout and timing
+       after routing have not been run on ``bl_flit_rx``, ``bl_segbuf``,
+       ``bl_ingress``, ``bl_rxbuf`` and ``bl_flit_tx`` in their present form,
+       because each run takes hours. The whole design is laid out unit by unit, not
        whole, because its detailed routing does not fit in the machine's
        memory.
    * - The project SDC does not fit a unit laid out as its own top
