@@ -373,10 +373,23 @@ side.
        after the flow inserted 1,056 hold buffers (7,203 instances in all).
        The run took 1 hour 55 minutes, 1 hour 23 minutes of it in detailed
        routing, which peaked at 2.9 GB.
-   * - ``bl_tunnel``, ``bl_flit_rx``, ``bl_segbuf``, ``bl_ingress``,
-       ``bl_rxbuf``, ``bl_flit_tx``
+   * - ``bl_tunnel``
+     - 8,979
+     - stopped at clock tree synthesis like ``bl_link``: the hold repair
+       reached its buffer limit after 2,254 buffers with the worst hold slack
+       at -175 ps, on the AXI4-Lite address registers behind their clock
+       gates. Run with ``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``,
+       which leave out the timing repair after clock tree synthesis and
+       global routing, it routes all 11,159 signal nets with no router DRC
+       violation. The worst setup slack is +223.2 ps at WC and +371.3 ps at
+       BC. The worst hold slack is -200.1 ps at WC (1,299 endpoints) and
+       -88.8 ps at BC (1,239), every one on a path from an input port. No
+       path between two flops fails hold. Detailed routing took 57 minutes
+       and peaked at 4.6 GB.
+   * - ``bl_flit_rx``, ``bl_segbuf``, ``bl_ingress``, ``bl_rxbuf``,
+       ``bl_flit_tx``
      - 7,956 to 19,375
-     - not run
+     - not run in their present form
 
 Gate-level checks
 -----------------
