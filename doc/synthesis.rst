@@ -388,7 +388,7 @@ side.
        and peaked at 4.6 GB.
    * - ``bl_flit_rx``, ``bl_segbuf``, ``bl_ingress``, ``bl_rxbuf``,
        ``bl_flit_tx``
-     - 7,956 to 19,375
+     -
      - not run in their present form
 
 Gate-level checks
