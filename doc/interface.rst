@@ -980,10 +980,10 @@ When requests meet
    * - AR and a write accepted in the same cycle
      - the write is queued first
    * - AR and a write, with room for one more access
-     - the read is accepted and the write waits, unless AW and W were left
-       waiting in the previous cycle and AR was not, or an accepted read
-       waits to be queued. The write then takes the access with both halves
-       in one cycle.
+     - the read is accepted and the write waits, unless AW and W were both
+       left waiting in the previous cycle and either AR was not or an
+       accepted read still waits to be queued. The write then takes the
+       access with both halves in one cycle.
    * - a request's DATA flit and the expiry of its timer in the same cycle
      - the request counts as sent, the access ends with SLVERR and its
        response is stale
