@@ -25,7 +25,7 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        RX buffer's allocator to its lane binding registers. Placement and
        routing add wire delay that this figure does not hold (see the
        layout entry below).
-   * - Layout is run on three units only, and all three fail
+   * - Layout is run on five units only, and every one fails
        (``make pnr UNIT=<unit>``)
      - ``bl_sched`` routes with every net routed and no router DRC
        violation, but fails setup by 271.0 ps and hold by 4.5 ps at WC.
@@ -39,12 +39,22 @@ place yet, or a weakness found by reasoning. The README carries the same list.
        at WC and 88.8 ps at BC on 1,299 endpoints. Every one of those paths
        starts at an input port, whose minimum delay of 50 ps counts from the
        ideal clock edge while the unit's clock reaches its flops 90 to 270
-       ps later, and no path between two flops fails hold. Layout and timing
-       after routing have not been run on ``bl_flit_rx``, ``bl_segbuf``,
-       ``bl_ingress``, ``bl_rxbuf`` and ``bl_flit_tx`` in their present form,
-       because each run takes hours. The whole design is laid out unit by unit, not
-       whole, because its detailed routing does not fit in the machine's
-       memory.
+       ps later, and no path between two flops fails hold. ``bl_flit_tx``
+       routes 29,536 nets with none unrouted and no router DRC violation and
+       meets hold (+11.8 ps), but misses setup by 188.6 ps at WC on two
+       endpoints, both paths from an input (``i_link_state``,
+       ``i_tx_enable``) to ``o_rd_push``, which the SDC gives 500 ps.
+       ``bl_rxbuf`` did not finish detailed routing (about 9,900 violations
+       after 1 hour 31 minutes of it). After global routing, with estimated
+       parasitics, it misses setup at WC by 119.7 ps on 303 paths between
+       flops, from an egress port's word register through the allocator to
+       the lane selects, and by 329.7 ps on 479 paths from inputs
+       (``i_flush`` at the worst), and hold at BC by 61.9 ps on 231 paths
+       from inputs. Layout and timing after routing have not been run on
+       ``bl_flit_rx``, ``bl_segbuf`` and ``bl_ingress`` in their present
+       form, because each run takes hours. The whole design is laid out
+       unit by unit, not whole, because its detailed routing does not fit in
+       the machine's memory.
    * - The project SDC does not fit a unit laid out as its own top
      - It gives every unit port the adapter's 1,000 ps input and output
        delays, so a path from a unit input to a unit output gets 500 ps, and

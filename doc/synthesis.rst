@@ -386,8 +386,29 @@ side.
        -88.8 ps at BC (1,239), every one on a path from an input port. No
        path between two flops fails hold. Detailed routing took 57 minutes
        and peaked at 4.6 GB.
-   * - ``bl_flit_rx``, ``bl_segbuf``, ``bl_ingress``, ``bl_rxbuf``,
-       ``bl_flit_tx``
+   * - ``bl_flit_tx``
+     - 18,245
+     - fails on timing. All 29,536 signal nets are routed with no router DRC
+       violation, after 89 hold buffers at clock tree synthesis and 25 after
+       global routing. The worst setup slack is -188.6 ps at WC (two
+       endpoints, the paths from ``i_link_state`` and ``i_tx_enable`` to
+       ``o_rd_push``, which the SDC gives 500 ps) and +177.8 ps at BC. No
+       path between two flops fails. The worst hold slack is +11.8 ps. The
+       run took 4 hours 5 minutes, 3 hours 38 minutes of it in detailed
+       routing, which peaked at 9.9 GB.
+   * - ``bl_rxbuf``
+     - 19,841
+     - stopped in detailed routing, with about 9,900 violations left in its
+       third pass after 1 hour 31 minutes (3 hours 54 minutes in all). The timing repair after clock tree synthesis
+       took 77 minutes and left hold unrepaired at the RAM write data. After
+       global routing, with estimated parasitics, the worst setup slack at
+       WC is -119.7 ps between flops (303 endpoints, from an egress port's
+       word register through the allocator to the lane selects, the path
+       with +33.3 ps before placement) and -329.7 ps from inputs (479
+       endpoints, ``i_flush`` at the worst). The worst hold slack is -61.9
+       ps at BC (231 endpoints, from the piece data inputs to the RAM write
+       data), and no path between two flops fails hold.
+   * - ``bl_flit_rx``, ``bl_segbuf``, ``bl_ingress``
      -
      - not run in their present form
 

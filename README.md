@@ -121,7 +121,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 279 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
 | standard cells, SRAM macros excluded, every feature built | below 40,000 | 88,197 (first full synthesis 139,445) | `make synth` |
 | worst setup slack at the slow corner before placement, 2.5 ns clock | no negative slack | +33.3 ps (RX buffer lane binding registers), no failing endpoint | `make synth` |
-| layout of each unit at 2.5 ns, WC and BC: every net routed, no router DRC violation, no negative setup or hold slack | met on every unit | `bl_sched`: all nets routed, no DRC violation, setup -271.0 ps and hold -4.5 ps at WC; `bl_link` stops at clock tree synthesis on hold; `bl_tunnel` stops there too, and with the timing repair after clock tree synthesis and global routing left out routes every net with no DRC violation, setup +223.2 ps (WC) and +371.3 ps (BC), hold -200.1 ps (WC) and -88.8 ps (BC) on 1,299 endpoints, every one of them a path from an input port; the other five units not run in their present form | `make pnr UNIT=<unit>`, for `bl_tunnel` with `SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1` |
+| layout of each unit at 2.5 ns, WC and BC: every net routed, no router DRC violation, no negative setup or hold slack | met on every unit | `bl_sched`: all nets routed, no DRC violation, setup -271.0 ps and hold -4.5 ps at WC; `bl_link` stops at clock tree synthesis on hold; `bl_tunnel` stops there too, and with the timing repair after clock tree synthesis and global routing left out routes every net with no DRC violation, setup +223.2 ps (WC) and +371.3 ps (BC), hold -200.1 ps (WC) and -88.8 ps (BC) on 1,299 endpoints, every one of them a path from an input port; `bl_flit_tx`: all nets routed, no DRC violation, hold met (+11.8 ps), setup -188.6 ps at WC on 2 endpoints, both paths from an input to `o_rd_push`; `bl_rxbuf`: stopped in detailed routing with about 9,900 violations, and after global routing setup -329.7 ps from inputs and -119.7 ps between flops at WC, hold -61.9 ps at BC from inputs; `bl_flit_rx`, `bl_segbuf` and `bl_ingress` not run in their present form | `make pnr UNIT=<unit>`, for `bl_tunnel` with `SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1` |
 | synthesized netlist, one top-level test | passes | `one_channel` passes | `make gate-top` |
 | synthesized netlist started from X in Icarus: every control output known after reset | known | known from the last reset cycle on | `make gate-reset` |
 
@@ -156,15 +156,20 @@ The same list, with reasons, is in `doc/known_issues.rst`.
 - Setup slack before placement is only +33.3 ps (`make synth`), at the RX
   buffer's lane binding registers.
 - Layout and timing after routing have not been run on `bl_flit_rx`,
-  `bl_segbuf`, `bl_ingress`, `bl_rxbuf` and `bl_flit_tx` in their present
-  form, and the three units laid out fail (`make pnr UNIT=<unit>`):
-  `bl_sched` by 271.0 ps of setup and 4.5 ps of hold at WC, `bl_link` stops
-  at clock tree synthesis on hold, and so does `bl_tunnel`, whose hold
-  repair reaches the flow's buffer limit. Laid out without timing repair
-  after clock tree synthesis, `bl_tunnel` routes clean and meets setup, but
-  fails hold by 200.1 ps at WC on 1,299 paths, all from input ports: the
-  SDC's minimum input delay of 50 ps is measured from the ideal clock edge,
-  while the unit's clock reaches its flops 90 to 270 ps later. The whole design is laid out unit by
+  `bl_segbuf` and `bl_ingress` in their present form, and every unit laid
+  out fails (`make pnr UNIT=<unit>`). `bl_sched` misses setup by 271.0 ps
+  and hold by 4.5 ps at WC. `bl_link` stops at clock tree synthesis on hold,
+  and so does `bl_tunnel`, whose hold repair reaches the flow's buffer
+  limit. Laid out without timing repair after clock tree synthesis,
+  `bl_tunnel` routes clean and meets setup, but fails hold by 200.1 ps at WC
+  on 1,299 paths, all from input ports: the SDC's minimum input delay of
+  50 ps is measured from the ideal clock edge, while the unit's clock
+  reaches its flops 90 to 270 ps later. `bl_flit_tx` routes clean and meets
+  hold, but misses setup by 188.6 ps at WC on two paths from an input to
+  `o_rd_push`, which the SDC gives 500 ps. `bl_rxbuf` did not finish
+  detailed routing, and after global routing it misses setup by 119.7 ps at
+  WC between flops (egress port word register to the allocator's lane
+  selects, +33.3 ps before placement) and by 329.7 ps from `i_flush`. The whole design is laid out unit by
   unit, because its detailed routing does not fit in memory, and the
   project's SDC gives a unit's paths from input to output only 500 ps, which
   four units already miss before placement.
