@@ -66,8 +66,8 @@ place yet, or a weakness found by reasoning. The README carries the same list.
    * - The synthesized netlist sends unknown bytes with the PHY looped back
      - Started from X in Icarus with its own flits looped back
        (``make gate-reset GATE_RESET_ARGS=+loopback``), the second beat of
-       its first INIT flit carries unknown bits in payload bytes 48, 49, 52
-       and 53 and an unknown CRC, and ``o_phy_tx_valid`` becomes unknown. It
+       its first INIT flit carries unknown bits in bytes 12, 20, 24 and 25
+       of the beat and an unknown CRC, and ``o_phy_tx_valid`` becomes unknown. It
        can be X pessimism of the mapped beat multiplexer or a real fault.
    * - Test ``tunnel_offsets`` fails its coverage of tunnel headers at
        offsets 1 to 51

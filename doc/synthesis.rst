@@ -447,12 +447,10 @@ be known from the last reset cycle to 400 cycles after it. With
        ends in ``LINK_INIT``, waiting for a peer.
    * - ``make gate-reset GATE_RESET_ARGS=+loopback``
      - fails. The second beat of the first INIT flit carries unknown bits in
-       payload bytes 48, 49, 52 and 53 (zero in an INIT flit) and an unknown
-       CRC, and ``o_phy_tx_valid`` is unknown from 10 cycles after reset.
+       bytes 12, 20, 24 and 25 of the beat (zero in an INIT flit) and an
+       unknown CRC, and ``o_phy_tx_valid`` is unknown from 10 cycles after reset.
        The cause is not found: it can be X pessimism of the mapped beat
        multiplexer, whose other sources (the assembly bytes and the replay
        RAM) start unknown, or a real fault.
    * - ``make gate-top``
-     - ``one_channel`` (seed 1) passes, ending at cycle 3,409 with no error.
-       The build takes about 37 minutes (30 to translate, 7 to compile on two
-       jobs) and the test 24 seconds.
+     - ``one_channel`` (seed 1) passes, ending at cycle 3,444 with no error.
