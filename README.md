@@ -97,10 +97,10 @@ OpenROAD flow scripts with the ASAP7 platform.
 | payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 93.7% | `make top` (test `efficiency`) |
 | worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 77 cycles (mean 47.7), no paced source sees TREADY low | `make top` (test `latency`) |
 | the same with TIME flits inside the bursts | at most 80 cycles | 77 cycles | `make top` (test `latency_time`) |
-| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,645 to 1,687 | `make top` (test `rate_quad`) |
+| four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,643 to 1,688 | `make top` (test `rate_quad`) |
 | five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,253 to 1,384 | `make top` (test `rate_five`) |
 | every channel backlogged, RATE 1,400 on channels 0 and 1 and 200 on the others; every window of 17 periods and 128 cycles at egress | at least 15 x RATE wire bytes (21,000 and 3,000) | at least 25,147 and 4,323 | `make top` (test `rate_weights`) |
-| channels 0 to 7 backlogged, RATE 1,433 on channel 0 and 500 on the others; the same windows | at least 21,495 and 7,500 wire bytes | at least 27,341 and 12,226 | `make top` (test `rate_weights_eight`) |
+| channels 0 to 7 backlogged, RATE 1,433 on channel 0 and 500 on the others; the same windows | at least 21,495 and 7,500 wire bytes | at least 27,552 and 12,250 | `make top` (test `rate_weights_eight`) |
 | other channels' throughput with one egress port stalled | 20 bytes per cycle | 25.0 | `make top` (test `stalled_egress`) |
 | 16 sources of 4-byte samples at 0.31 beats per cycle | no sustained backpressure, latency within target | passes, 78 cycles | `make top` (test `sparse_samples`) |
 | one ingress port alone at a beat per cycle | TREADY always high | 8.00 bytes per cycle | `make unit-ingress` |
@@ -116,7 +116,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | credit conservation at two channels and 8 RX slots: credits plus segments in flight plus occupancy constant, drops included, pool never overcommitted | proved | proved, unbounded (k-induction, 8 cycles) | `make formal` |
 | the three proofs' properties as concurrent SVA in Verilator, random legal stimulus | no assertion fires | passes, seeds 1 to 4 | `make formal` (`formal-sim`) |
 | link message model and transmit pipeline model | no error | no error | `make model` |
-| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 183 and 196 flits with CRC errors, no loss | `make top` (test `bit_errors`) |
+| CRC errors recovered with random bit flips, 1 beat in 50 | every byte once and in order | 210 and 214 flits with CRC errors, no loss | `make top` (test `bit_errors`) |
 | recovered remote frame pulse at PHY latencies 8/8, 16/16 and 8/16 | within one cycle of the programmed offset | within one cycle, every pulse | `make top` (test `time_transfer`) |
 | lost credit return just before low-power entry, either direction | delivered without a retrain | delivered 279 cycles after the request | `make top` (tests `lp_lost_credit_ab`, `lp_lost_credit_ba`) |
 | standard cells, SRAM macros excluded, every feature built | below 40,000 | 88,197 (first full synthesis 139,445) | `make synth` |
