@@ -95,7 +95,7 @@ OpenROAD flow scripts with the ASAP7 platform.
 | figure | target | measured | make target |
 | --- | --- | --- | --- |
 | payload efficiency at saturation, lengths 16 to 1,024 bytes, random TKEEP on the last beat | at least 90% | 93.7% | `make top` (test `efficiency`) |
-| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 77 cycles (mean 47.7), no paced source sees TREADY low | `make top` (test `latency`) |
+| worst ingress-to-egress latency at 70% load, 16 phase-aligned paced channels | at most 80 cycles | 77 cycles (mean 47.8), no paced source sees TREADY low | `make top` (test `latency`) |
 | the same with TIME flits inside the bursts | at most 80 cycles | 77 cycles | `make top` (test `latency_time`) |
 | four channels programmed at 1,433 bytes per 256 cycles | each at its rate | 1,643 to 1,688 | `make top` (test `rate_quad`) |
 | five channels programmed at 1,100 bytes per 256 cycles | each at its rate | 1,253 to 1,384 | `make top` (test `rate_five`) |
